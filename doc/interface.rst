@@ -1,0 +1,188 @@
+Marettimo-PTP interface
+=======================
+
+This document gives what is seen at the ports and registers of ``mto_top``.
+Internal structure and arithmetic are in ``spec.rst``.
+
+Parameters
+----------
+
+=================  =======  =========  =====================================
+Parameter          Default  Range      Meaning
+=================  =======  =========  =====================================
+``NUM_PORTS``      4        1 to 8     Ethernet ports
+``DDMTD_LOG2N``    14       10 to 16   N, with ``hclk`` = ``clk`` x (1 - 2^-N)
+``TS_FIFO_DEPTH``  16       8 to 64    Entries of each record FIFO (power of
+                                       two)
+=================  =======  =========  =====================================
+
+Ports
+-----
+
+P is ``NUM_PORTS``. Per-port buses are flat, port p in ``[64*p +: 64]`` and
+``[8*p +: 8]``. Every input is sampled and every output is launched at the
+rising edge of the clock named. Resets are synchronous and active high.
+
+====================  ===  ======  =========  ==============================
+Port                  Dir  Width   Clock      Meaning
+====================  ===  ======  =========  ==============================
+``clk``               in   1                  Core clock, 390.625 MHz
+``rst``               in   1       clk        Core reset
+``hclk``              in   1                  DDMTD helper clock
+``hrst``              in   1       hclk       Helper reset
+``rx_clk``            in   P                  Recovered RX clock of each port
+``rx_rst``            in   P       rx_clk[p]  RX reset of each port
+``s_rx_data``         in   64P     rx_clk[p]  RX MII from the PCS
+``s_rx_ctrl``         in   8P      rx_clk[p]
+``m_rx_data``         out  64P     rx_clk[p]  RX MII to the MAC, 2 cycles
+``m_rx_ctrl``         out  8P      rx_clk[p]  later
+``s_tx_data``         in   64P     clk        TX MII from the MAC
+``s_tx_ctrl``         in   8P      clk
+``m_tx_data``         out  64P     clk        TX MII to the PCS, 13 cycles
+``m_tx_ctrl``         out  8P      clk        later
+``link_up``           in   P       async      Link status from each PCS
+``s_apb_psel``        in   1       clk        APB4 completer
+``s_apb_penable``     in   1       clk
+``s_apb_pwrite``      in   1       clk
+``s_apb_paddr``       in   12      clk
+``s_apb_pwdata``      in   32      clk
+``s_apb_pstrb``       in   4       clk
+``s_apb_pprot``       in   3       clk        Ignored
+``s_apb_prdata``      out  32      clk
+``s_apb_pready``      out  1       clk
+``s_apb_pslverr``     out  1       clk
+``m_ffw_valid``       out  1       clk        FFW to the jitter-cleaner PLL
+``m_ffw_ready``       in   1       clk
+``m_ffw_data``        out  40      clk        Signed, LSB 2^-48 of nominal
+``pps``               out  1       clk        Pulse per second
+``per_out``           out  1       clk        Periodic output
+``irq``               out  1       clk        Interrupt, level high
+``m_tod_sec``         out  48      clk        TOD of the current cycle
+``m_tod_ns``          out  30      clk
+``m_tod_frac``        out  32      clk        2^-32 ns
+====================  ===  ======  =========  ==============================
+
+``m_tod_*`` during cycle c holds TOD(c), the time of rising edge c.
+
+The FFW is a fractional frequency word: the PLL sets the core frequency to
+nominal x (1 + FFW x 2^-48). ``m_ffw_data`` is stable while ``m_ffw_valid``
+is high and ``m_ffw_ready`` is low.
+
+The MII carries one word every cycle with no valid or backpressure, in XGMII
+coding. The SOF lane, the timestamp point and the PHY latency reference are
+defined in ``spec.rst`` (Conventions).
+
+APB4
+----
+
+The completer has no wait states: ``s_apb_pready`` is high in every access
+phase except while ``rst`` is high, when it is low. ``s_apb_pslverr`` is
+raised in the access phase for an address outside the map, a write to a
+read-only register, and a write to the shadow bank while a commit is pending.
+Such a write changes nothing. Writes honour ``s_apb_pstrb`` byte by byte.
+Reads of write-only registers return zero. A read of a record word with an
+empty FIFO returns zero.
+
+Commit
+------
+
+Firmware writes the shadow bank (access SH in the register table), then writes
+``COMMIT.commit`` = 1. In that cycle every shadow field is checked against its
+range. If any is out of range, the request is refused: ``COMMIT_STS.refused``
+is set, ``COMMIT_STS.field`` holds the word offset of the lowest-addressed
+failing register, and nothing else changes. Otherwise ``COMMIT_STS.pending``
+is set and the shadow bank is frozen. At the next epoch boundary the whole
+shadow bank is copied into the active bank in one cycle, ``GEN`` increments,
+``pending`` clears and ``applied`` sets. With ``COMMIT.step`` = 1 the staged
+step is applied to the TOD in that same cycle.
+
+Outcomes where requests meet:
+
+==============================================  ==========================
+Case                                            Outcome
+==============================================  ==========================
+Shadow write while pending                      Refused with PSLVERR,
+                                                shadow unchanged
+Commit request while pending                    PSLVERR, ignored
+Commit request in an epoch cycle                Applied at the next epoch,
+                                                not this one
+Record word 3 read and a push in one cycle      Both happen, level unchanged
+Push into a full record FIFO                    Record dropped and counted,
+                                                even if a pop happens in the
+                                                same cycle
+TOD capture in a step cycle                     Captures the TOD of the
+                                                current cycle (pre-step)
+Counter increment at saturation                 Stays at 0xFFFFFFFF
+==============================================  ==========================
+
+Records
+-------
+
+Each port has an RX and a TX record FIFO of ``TS_FIFO_DEPTH`` entries. A
+record is read as four words; reading word 3 pops it.
+
+====  ========  ===============================================
+Word  Bits      Field
+====  ========  ===============================================
+0     31:16     sequenceId
+0     15:8      domainNumber
+0     7:4       messageType
+0     3         1 when a record is present
+0     2         coarse (RX only: no valid DDMTD phase)
+1     31:16     timestamp fraction (2^-16 ns)
+1     15:0      timestamp seconds 47:32
+2     31:0      timestamp seconds 31:0
+3     29:0      timestamp nanoseconds
+====  ========  ===============================================
+
+Counters
+--------
+
+Every counter is 32 bits, saturating, read-only, and cleared only by the core
+reset. For every port and direction: seen = read + waiting + dropped.
+
+Per-port counters ``CNT[p][k]``:
+
+===  =================  ==================================================
+k    Name               Counts
+===  =================  ==================================================
+0    RX_SEEN            RX event records offered to the record FIFO
+1    RX_DROP            RX event records dropped because the FIFO was full
+2    RX_READ            RX records popped
+3    RX_BAD_FCS         RX frames with status BAD_FCS
+4    RX_ABORT           RX frames with status ABORT
+5    RX_RUNT            RX frames with status RUNT
+6    RX_MALFORMED       RX frames with status MALFORMED
+7    RX_GENERAL         RX general messages passed to the exchange
+8    RX_ORPHAN          SFD items or results dropped without a partner
+9    TX_SEEN            TX event records offered to the record FIFO
+10   TX_DROP            TX event records dropped because the FIFO was full
+11   TX_READ            TX records popped
+12   TX_BAD             TX frames with status BAD_FCS, ABORT, RUNT or
+                        MALFORMED
+===  =================  ==================================================
+
+Exchange counters ``XCNT[k]``:
+
+===  ================  ===================================================
+k    Name              Counts
+===  ================  ===================================================
+0    FILTERED          Records of the reference port rejected by domain,
+                       identity or generation
+1    STALE_FUP         Follow_Up with no matching Sync
+2    STALE_DRESP       Delay_Resp with no matching Delay_Req
+3    GAP               Sync sequenceId gaps
+4    DLY_OUTLIER       Delay samples rejected
+5    OFS_OUTLIER       Offsets rejected
+6    RESEED            Re-seeds after consecutive rejections
+7    OFFSETS           Offsets passed to the servo
+===  ================  ===================================================
+
+Registers
+---------
+
+The register table is ``registers.csv`` in this folder, one row per field,
+with offset, access, bits, reset value and legal range. An empty range means
+every value is legal. Access SH is a shadow-bank field: reads return the
+shadow value, and the active value takes effect at the commit. The C header
+``sw/mto_regs.h`` is generated from the same table.

@@ -1,0 +1,1 @@
+rtl/mto_ddmtd.v

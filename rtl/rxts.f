@@ -1,0 +1,1 @@
+rtl/mto_rxts.v
