@@ -13,7 +13,7 @@ RUNFLAGS   := +verilator+rand+reset+2 +verilator+seed+1
 UNITS      := $(patsubst dv/unit/tb_%.sv,%,$(wildcard dv/unit/tb_*.sv))
 TOP_TESTS  := $(shell cat dv/tests/ci_tests.txt 2>/dev/null | grep -v '^\#' | awk '{print $$1}')
 
-.PHONY: all lint test elab unit top clean $(addprefix unit-,$(UNITS)) $(addprefix top-,$(TOP_TESTS))
+.PHONY: all lint test elab unit top clean
 
 all: lint test elab
 
@@ -24,15 +24,15 @@ LINT_PARAMS := "-GNUM_PORTS=4 -GDDMTD_LOG2N=14 -GTS_FIFO_DEPTH=16" \
 lint:
 	@set -e; for g in $(LINT_PARAMS); do \
 	  echo "lint: verilator -Wall $$g"; \
-	  $(VERILATOR) --lint-only -Wall -Wno-MULTITOP $$g --top-module mto_top -f $(RTL_F) rtl/lint_waivers.vlt; \
+	  $(VERILATOR) --lint-only -Wall -Wno-MULTITOP $$g --top-module mto_top -f $(RTL_F) -f dv/models/models.f rtl/lint_waivers.vlt; \
 	  echo "lint: slang $$g"; \
-	  slang --top mto_top $$(echo $$g | sed 's/-G/-G /g') -f $(RTL_F) --error-limit=50; \
+	  slang --top mto_top $$(echo $$g | sed 's/-G/-G /g') -f $(RTL_F) -f dv/models/models.f --error-limit=50; \
 	done
 
 # Unit testbenches
 unit: $(addprefix unit-,$(UNITS))
 
-unit-%:
+$(addprefix unit-,$(UNITS)): unit-%:
 	@mkdir -p $(BUILD)/unit_$*
 	@echo "unit-$*: build"
 	@$(VERILATOR) $(VFLAGS) --top-module tb_$* -Mdir $(BUILD)/unit_$* \
@@ -54,7 +54,7 @@ $(BUILD)/top_%/sim: $(shell cat $(RTL_F) rtl/*/*.f rtl/*.f 2>/dev/null | grep '\
 	  -f $(RTL_F) -f $(DV_F) -f dv/tb/tb.f -o sim > $(BUILD)/top_$*.log 2>&1 \
 	  || { tail -30 $(BUILD)/top_$*.log; exit 1; }
 
-top-%:
+$(addprefix top-,$(TOP_TESTS)): top-%:
 	@line=$$(grep "^$* " dv/tests/ci_tests.txt); cfg=$$(echo $$line | awk '{print $$2}'); \
 	  args=$$(echo $$line | cut -d' ' -f3-); \
 	  $(MAKE) -s $(BUILD)/top_$$cfg/sim && \

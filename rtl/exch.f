@@ -1,1 +1,4 @@
+rtl/mto_exch_diff.v
+rtl/mto_exch_gate.v
+rtl/mto_exch_chan.v
 rtl/mto_exch.v

@@ -1,0 +1,1 @@
+dv/checkers/mto_exch_chk.sv

@@ -1,0 +1,214 @@
+// Marettimo-PTP exchange timestamp difference
+
+module mto_exch_diff (
+    input  wire        clk,
+    input  wire        rst,
+    input  wire        clear,
+    input  wire        s_valid,
+    input  wire        s_kind,
+    input  wire [95:0] s_a,
+    input  wire [95:0] s_b,
+    input  wire [63:0] s_c1,
+    input  wire [63:0] s_c2,
+    output wire        m_valid,
+    output wire        m_kind,
+    output wire        m_big,
+    output wire [63:0] m_x,
+    output wire [31:0] m_big_sec,
+    output wire [31:0] m_big_ns
+);
+
+  localparam [34:0] NS_ONE_SEC = 35'd1000000000;
+  localparam [34:0] NS_TWO_SEC = 35'd2000000000;
+  localparam [31:0] SEC_MAX = 32'h7FFF_FFFF;
+  localparam [31:0] SEC_MIN = 32'h8000_0000;
+
+  // Operand fields {sec 48, ns 32, frac 16}
+  wire [47:0] a_sec = s_a[95:48];
+  wire [31:0] a_ns = s_a[47:16];
+  wire [15:0] a_frac = s_a[15:0];
+  wire [47:0] b_sec = s_b[95:48];
+  wire [31:0] b_ns = s_b[47:16];
+  wire [15:0] b_frac = s_b[15:0];
+
+  // Subtract low seconds, nanoseconds and fractions
+  wire [24:0] sec_lo_diff = {1'b0, a_sec[23:0]} - {1'b0, b_sec[23:0]};
+  wire [32:0] ns_diff = {1'b0, a_ns} - {1'b0, b_ns};
+  wire [16:0] frac_diff = {1'b0, a_frac} - {1'b0, b_frac};
+  wire [32:0] corr_lo_sum = {1'b0, s_c1[31:0]} + {1'b0, s_c2[31:0]};
+
+  reg         s1_valid_reg;
+  reg         s1_kind_reg;
+  reg  [23:0] s1_sec_lo_reg;
+  reg         s1_sec_borrow_reg;
+  reg  [23:0] s1_a_sec_hi_reg;
+  reg  [23:0] s1_b_sec_hi_reg;
+  reg  [32:0] s1_ns_diff_reg;
+  reg  [15:0] s1_frac_reg;
+  reg         s1_frac_borrow_reg;
+  reg  [32:0] s1_corr_lo_reg;
+  reg  [31:0] s1_c1_hi_reg;
+  reg  [31:0] s1_c2_hi_reg;
+
+  always @(posedge clk) begin
+    if (rst || clear) begin
+      s1_valid_reg <= 1'b0;
+    end else begin
+      s1_valid_reg <= s_valid;
+    end
+    if (s_valid) begin
+      s1_kind_reg        <= s_kind;
+      s1_sec_lo_reg      <= sec_lo_diff[23:0];
+      s1_sec_borrow_reg  <= sec_lo_diff[24];
+      s1_a_sec_hi_reg    <= a_sec[47:24];
+      s1_b_sec_hi_reg    <= b_sec[47:24];
+      s1_ns_diff_reg     <= ns_diff;
+      s1_frac_reg        <= frac_diff[15:0];
+      s1_frac_borrow_reg <= frac_diff[16];
+      s1_corr_lo_reg     <= corr_lo_sum;
+      s1_c1_hi_reg       <= s_c1[63:32];
+      s1_c2_hi_reg       <= s_c2[63:32];
+    end
+  end
+
+  // Subtract high seconds, apply the fraction borrow
+  wire [24:0] sec_hi_diff = {1'b0, s1_a_sec_hi_reg} - {1'b0, s1_b_sec_hi_reg} - {24'd0, s1_sec_borrow_reg};
+  wire [33:0] ns_adj = {s1_ns_diff_reg[32], s1_ns_diff_reg} - {33'd0, s1_frac_borrow_reg};
+  wire [31:0] corr_hi_sum = s1_c1_hi_reg + s1_c2_hi_reg + {31'd0, s1_corr_lo_reg[32]};
+
+  reg s2_valid_reg;
+  reg s2_kind_reg;
+  reg [48:0] s2_dsec_reg;
+  reg [33:0] s2_ns_adj_reg;
+  reg [15:0] s2_frac_reg;
+  reg [63:0] s2_corr_reg;
+  reg [31:0] s2_big_ns_reg;
+
+  always @(posedge clk) begin
+    if (rst || clear) begin
+      s2_valid_reg <= 1'b0;
+    end else begin
+      s2_valid_reg <= s1_valid_reg;
+    end
+    if (s1_valid_reg) begin
+      s2_kind_reg   <= s1_kind_reg;
+      s2_dsec_reg   <= {sec_hi_diff, s1_sec_lo_reg};
+      s2_ns_adj_reg <= ns_adj;
+      s2_frac_reg   <= s1_frac_reg;
+      s2_corr_reg   <= {corr_hi_sum, s1_corr_lo_reg[31:0]};
+      s2_big_ns_reg <= s1_ns_diff_reg[31:0];
+    end
+  end
+
+  // Check the seconds range and fold seconds into nanoseconds
+  wire        dsec_neg = s2_dsec_reg[48];
+  wire        dsec_small = (s2_dsec_reg[48:2] == 47'd0) && (s2_dsec_reg[1:0] != 2'd3);
+  wire        dsec_small_neg = (&s2_dsec_reg[48:2]) && s2_dsec_reg[1];
+  wire        dsec_fits32 = (s2_dsec_reg[48:31] == 18'd0) || (&s2_dsec_reg[48:31]);
+  reg  [34:0] sec_ns;
+  reg  [31:0] big_sec;
+
+  always @* begin
+    case (s2_dsec_reg[2:0])
+      3'b001:  sec_ns = NS_ONE_SEC;
+      3'b010:  sec_ns = NS_TWO_SEC;
+      3'b111:  sec_ns = -NS_ONE_SEC;
+      3'b110:  sec_ns = -NS_TWO_SEC;
+      default: sec_ns = 35'd0;
+    endcase
+    big_sec = s2_dsec_reg[31:0];
+    if (!dsec_fits32) begin
+      big_sec = dsec_neg ? SEC_MIN : SEC_MAX;
+    end
+  end
+
+  wire [34:0] tot_ns = {s2_ns_adj_reg[33], s2_ns_adj_reg} + sec_ns;
+
+  reg         s3_valid_reg;
+  reg         s3_kind_reg;
+  reg         s3_big_reg;
+  reg  [50:0] s3_d_reg;
+  reg  [63:0] s3_corr_reg;
+  reg  [31:0] s3_big_sec_reg;
+  reg  [31:0] s3_big_ns_reg;
+
+  always @(posedge clk) begin
+    if (rst || clear) begin
+      s3_valid_reg <= 1'b0;
+    end else begin
+      s3_valid_reg <= s2_valid_reg;
+    end
+    if (s2_valid_reg) begin
+      s3_kind_reg    <= s2_kind_reg;
+      s3_big_reg     <= !(dsec_small || dsec_small_neg);
+      s3_d_reg       <= {tot_ns, s2_frac_reg};
+      s3_corr_reg    <= s2_corr_reg;
+      s3_big_sec_reg <= big_sec;
+      s3_big_ns_reg  <= s2_big_ns_reg;
+    end
+  end
+
+  // Subtract the correction, low half
+  wire [32:0] x_lo_diff = {1'b0, s3_d_reg[31:0]} - {1'b0, s3_corr_reg[31:0]};
+
+  reg         s4_valid_reg;
+  reg         s4_kind_reg;
+  reg         s4_big_reg;
+  reg  [31:0] s4_x_lo_reg;
+  reg         s4_borrow_reg;
+  reg  [18:0] s4_d_hi_reg;
+  reg  [31:0] s4_corr_hi_reg;
+  reg  [31:0] s4_big_sec_reg;
+  reg  [31:0] s4_big_ns_reg;
+
+  always @(posedge clk) begin
+    if (rst || clear) begin
+      s4_valid_reg <= 1'b0;
+    end else begin
+      s4_valid_reg <= s3_valid_reg;
+    end
+    if (s3_valid_reg) begin
+      s4_kind_reg    <= s3_kind_reg;
+      s4_big_reg     <= s3_big_reg;
+      s4_x_lo_reg    <= x_lo_diff[31:0];
+      s4_borrow_reg  <= x_lo_diff[32];
+      s4_d_hi_reg    <= s3_d_reg[50:32];
+      s4_corr_hi_reg <= s3_corr_reg[63:32];
+      s4_big_sec_reg <= s3_big_sec_reg;
+      s4_big_ns_reg  <= s3_big_ns_reg;
+    end
+  end
+
+  // Subtract the correction, high half
+  wire [31:0] x_hi_diff = {{13{s4_d_hi_reg[18]}}, s4_d_hi_reg} - s4_corr_hi_reg - {31'd0, s4_borrow_reg};
+
+  reg s5_valid_reg;
+  reg s5_kind_reg;
+  reg s5_big_reg;
+  reg [63:0] s5_x_reg;
+  reg [31:0] s5_big_sec_reg;
+  reg [31:0] s5_big_ns_reg;
+
+  always @(posedge clk) begin
+    if (rst || clear) begin
+      s5_valid_reg <= 1'b0;
+    end else begin
+      s5_valid_reg <= s4_valid_reg;
+    end
+    if (s4_valid_reg) begin
+      s5_kind_reg    <= s4_kind_reg;
+      s5_big_reg     <= s4_big_reg;
+      s5_x_reg       <= {x_hi_diff, s4_x_lo_reg};
+      s5_big_sec_reg <= s4_big_sec_reg;
+      s5_big_ns_reg  <= s4_big_ns_reg;
+    end
+  end
+
+  assign m_valid   = s5_valid_reg;
+  assign m_kind    = s5_kind_reg;
+  assign m_big     = s5_big_reg;
+  assign m_x       = s5_x_reg;
+  assign m_big_sec = s5_big_sec_reg;
+  assign m_big_ns  = s5_big_ns_reg;
+
+endmodule

@@ -1,0 +1,411 @@
+// Marettimo-PTP exchange delay filter and outlier gates
+
+module mto_exch_gate (
+    input  wire        clk,
+    input  wire        rst,
+    input  wire        clear,
+    input  wire        reseed,
+    input  wire [31:0] cfg_asym,
+    input  wire [31:0] cfg_dly_gate,
+    input  wire [31:0] cfg_ofs_gate,
+    input  wire [ 7:0] cfg_reseed_cnt,
+    input  wire [ 3:0] cfg_dly_filt,
+    input  wire        s_valid,
+    input  wire        s_kind,
+    input  wire        s_big,
+    input  wire [63:0] s_x,
+    input  wire [31:0] s_big_sec,
+    input  wire [31:0] s_big_ns,
+    output wire        ofs_valid,
+    output wire [63:0] ofs,
+    output wire [63:0] sts_ofs,
+    output wire [31:0] sts_mpd,
+    output wire        sts_ofs_big,
+    output wire [31:0] sts_big_sec,
+    output wire [31:0] sts_big_ns,
+    output wire        dly_outlier,
+    output wire        ofs_outlier,
+    output wire        reseed_inc,
+    output wire        offset_inc
+);
+
+  localparam KIND_SYNC = 1'b0;
+  localparam KIND_DELAY = 1'b1;
+
+  // |x| > gate for a 65-bit signed x and an unsigned gate
+  function beyond_gate;
+    input [64:0] x;
+    input [31:0] gate;
+    begin
+      if (x[64]) begin
+        beyond_gate = (x[64:32] != {33{1'b1}}) || (x[31:0] <= ~gate);
+      end else begin
+        beyond_gate = (x[64:32] != 33'd0) || (x[31:0] > gate);
+      end
+    end
+  endfunction
+
+  reg         ms_valid_reg;
+  reg  [63:0] ms_last_reg;
+  reg         mpd_ok_reg;
+  reg  [63:0] mpd_f_reg;
+  reg  [63:0] pred_reg;
+  reg         dly_seed_reg;
+  reg  [ 7:0] dly_count_reg;
+  reg         ofs_seed_reg;
+  reg  [ 7:0] ofs_count_reg;
+
+  // Subtract the asymmetry or add the latest ms, low half
+  wire        sync_in = s_valid && (s_kind == KIND_SYNC);
+  wire        sync_ok = sync_in && !s_big;
+  wire        delay_ok = s_valid && (s_kind == KIND_DELAY) && !s_big && ms_valid_reg;
+  wire [63:0] asym_inv = ~{{32{cfg_asym[31]}}, cfg_asym};
+  wire [63:0] addend = sync_in ? asym_inv : ms_last_reg;
+  wire [32:0] pre_lo_sum = {1'b0, s_x[31:0]} + {1'b0, addend[31:0]} + {32'd0, sync_in};
+
+  reg         pre1_valid_reg;
+  reg         pre1_kind_reg;
+  reg  [31:0] pre1_lo_reg;
+  reg         pre1_carry_reg;
+  reg  [31:0] pre1_x_hi_reg;
+  reg  [31:0] pre1_addend_hi_reg;
+  reg         big_reg;
+  reg  [31:0] big_sec_reg;
+  reg  [31:0] big_ns_reg;
+
+  always @(posedge clk) begin
+    if (rst || clear) begin
+      pre1_valid_reg <= 1'b0;
+      ms_valid_reg   <= 1'b0;
+    end else begin
+      pre1_valid_reg <= sync_ok || delay_ok;
+      if (sync_in) begin
+        ms_valid_reg <= !s_big;
+      end
+    end
+    if (rst) begin
+      big_reg     <= 1'b0;
+      big_sec_reg <= 32'd0;
+      big_ns_reg  <= 32'd0;
+    end else if (sync_in && !clear) begin
+      big_reg <= s_big;
+      if (s_big) begin
+        big_sec_reg <= s_big_sec;
+        big_ns_reg  <= s_big_ns;
+      end
+    end
+    if (sync_ok) begin
+      ms_last_reg <= s_x;
+    end
+    if (sync_ok || delay_ok) begin
+      pre1_kind_reg      <= s_kind;
+      pre1_lo_reg        <= pre_lo_sum[31:0];
+      pre1_carry_reg     <= pre_lo_sum[32];
+      pre1_x_hi_reg      <= s_x[63:32];
+      pre1_addend_hi_reg <= addend[63:32];
+    end
+  end
+
+  // Add the high half and halve the delay sum
+  wire [32:0] pre_hi_sum = {pre1_x_hi_reg[31], pre1_x_hi_reg} + {pre1_addend_hi_reg[31], pre1_addend_hi_reg} +
+                           {32'd0, pre1_carry_reg};
+  wire [63:0] pre_value = (pre1_kind_reg == KIND_DELAY) ? {pre_hi_sum, pre1_lo_reg[31:1]} :
+                                                          {pre_hi_sum[31:0], pre1_lo_reg};
+
+  reg pre2_valid_reg;
+  reg pre2_kind_reg;
+  reg [63:0] pre2_value_reg;
+
+  always @(posedge clk) begin
+    if (rst || clear) begin
+      pre2_valid_reg <= 1'b0;
+    end else begin
+      pre2_valid_reg <= pre1_valid_reg;
+    end
+    if (pre1_valid_reg) begin
+      pre2_kind_reg  <= pre1_kind_reg;
+      pre2_value_reg <= pre_value;
+    end
+  end
+
+  // Subtract mpd_f, low half
+  //
+  // Completing records are at least 4 cycles apart, so mpd_f and ofs_pred are
+  // written back before the next sample reads them. Offsets wait for a seeded filter.
+  wire        e0_take = pre2_valid_reg && ((pre2_kind_reg == KIND_DELAY) || mpd_ok_reg);
+  wire [32:0] e0_lo_diff = {1'b0, pre2_value_reg[31:0]} + {1'b0, ~mpd_f_reg[31:0]} + 33'd1;
+
+  reg         e0_valid_reg;
+  reg         e0_kind_reg;
+  reg  [63:0] e0_value_reg;
+  reg  [31:0] e0_lo_reg;
+  reg         e0_carry_reg;
+
+  always @(posedge clk) begin
+    if (rst || clear) begin
+      e0_valid_reg <= 1'b0;
+    end else begin
+      e0_valid_reg <= e0_take;
+    end
+    if (e0_take) begin
+      e0_kind_reg  <= pre2_kind_reg;
+      e0_value_reg <= pre2_value_reg;
+      e0_lo_reg    <= e0_lo_diff[31:0];
+      e0_carry_reg <= e0_lo_diff[32];
+    end
+  end
+
+  // Subtract mpd_f, high half
+  wire [32:0] e1_hi_diff = {e0_value_reg[63], e0_value_reg[63:32]} + {~mpd_f_reg[63], ~mpd_f_reg[63:32]} +
+                           {32'd0, e0_carry_reg};
+
+  reg e1_valid_reg;
+  reg e1_kind_reg;
+  reg [63:0] e1_value_reg;
+  reg [64:0] e1_diff_reg;
+
+  always @(posedge clk) begin
+    if (rst || clear) begin
+      e1_valid_reg <= 1'b0;
+    end else begin
+      e1_valid_reg <= e0_valid_reg;
+    end
+    if (e0_valid_reg) begin
+      e1_kind_reg  <= e0_kind_reg;
+      e1_value_reg <= e0_value_reg;
+      e1_diff_reg  <= {e1_hi_diff, e0_lo_reg};
+    end
+  end
+
+  // Gate the delay and step the filter, low half
+  wire e1_delay = e1_valid_reg && (e1_kind_reg == KIND_DELAY);
+  wire signed [64:0] d_signed = e1_diff_reg;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [64:0] d_shifted = d_signed >>> cfg_dly_filt;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // Round half up by adding bit k-1 of d as a carry, which saves an adder in the loop
+  wire [15:0] d_low = e1_diff_reg[15:0];
+  wire d_round = (cfg_dly_filt != 4'd0) && d_low[cfg_dly_filt-4'd1];
+  wire [32:0] filt_lo_sum = {1'b0, mpd_f_reg[31:0]} + {1'b0, d_shifted[31:0]} + {32'd0, d_round};
+  wire dly_beyond = (cfg_dly_gate != 32'd0) && beyond_gate(e1_diff_reg, cfg_dly_gate);
+  wire [8:0] dly_count_inc = {1'b0, dly_count_reg} + 9'd1;
+
+  reg dly_seed_next;
+  reg [7:0] dly_count_next;
+  reg dly_take_seed;
+  reg dly_take_filt;
+  reg dly_reject;
+  reg dly_restart;
+
+  always @* begin
+    dly_seed_next  = dly_seed_reg;
+    dly_count_next = dly_count_reg;
+    dly_take_seed  = 1'b0;
+    dly_take_filt  = 1'b0;
+    dly_reject     = 1'b0;
+    dly_restart    = 1'b0;
+    if (e1_delay) begin
+      if (dly_seed_reg) begin
+        dly_take_seed  = 1'b1;
+        dly_seed_next  = 1'b0;
+        dly_count_next = 8'd0;
+      end else if (dly_beyond) begin
+        dly_reject     = 1'b1;
+        dly_count_next = dly_count_inc[7:0];
+        if (dly_count_inc >= {1'b0, cfg_reseed_cnt}) begin
+          dly_restart    = 1'b1;
+          dly_seed_next  = 1'b1;
+          dly_count_next = 8'd0;
+        end
+      end else begin
+        dly_take_filt  = 1'b1;
+        dly_count_next = 8'd0;
+      end
+    end
+    if (reseed) begin
+      dly_seed_next  = 1'b1;
+      dly_count_next = 8'd0;
+    end
+  end
+
+  // Compare the offset with the prediction, low half
+  wire [32:0] q_lo_diff = {1'b0, e1_diff_reg[31:0]} + {1'b0, ~pred_reg[31:0]} + 33'd1;
+
+  reg         e2_valid_reg;
+  reg         e2_kind_reg;
+  reg         e2_seed_reg;
+  reg         e2_filt_reg;
+  reg  [63:0] e2_value_reg;
+  reg  [31:0] e2_lo_reg;
+  reg         e2_carry_reg;
+  reg  [31:0] e2_hi_reg;
+  reg         dly_outlier_reg;
+  reg         dly_restart_reg;
+
+  always @(posedge clk) begin
+    if (rst || clear) begin
+      e2_valid_reg    <= 1'b0;
+      e2_seed_reg     <= 1'b0;
+      e2_filt_reg     <= 1'b0;
+      dly_outlier_reg <= 1'b0;
+      dly_restart_reg <= 1'b0;
+      dly_seed_reg    <= 1'b1;
+      dly_count_reg   <= 8'd0;
+      mpd_ok_reg      <= 1'b0;
+    end else begin
+      e2_valid_reg    <= e1_valid_reg;
+      e2_seed_reg     <= dly_take_seed;
+      e2_filt_reg     <= dly_take_filt;
+      dly_outlier_reg <= dly_reject;
+      dly_restart_reg <= dly_restart;
+      dly_seed_reg    <= dly_seed_next;
+      dly_count_reg   <= dly_count_next;
+      if (dly_take_seed) begin
+        mpd_ok_reg <= 1'b1;
+      end
+    end
+    if (e1_valid_reg) begin
+      e2_kind_reg <= e1_kind_reg;
+      if (e1_kind_reg == KIND_DELAY) begin
+        e2_value_reg <= e1_value_reg;
+        e2_lo_reg    <= filt_lo_sum[31:0];
+        e2_carry_reg <= filt_lo_sum[32];
+        e2_hi_reg    <= d_shifted[63:32];
+      end else begin
+        e2_value_reg <= e1_diff_reg[63:0];
+        e2_lo_reg    <= q_lo_diff[31:0];
+        e2_carry_reg <= q_lo_diff[32];
+        e2_hi_reg    <= e1_diff_reg[63:32];
+      end
+    end
+  end
+
+  // Step the filter, high half
+  wire [31:0] filt_hi_sum = mpd_f_reg[63:32] + e2_hi_reg + {31'd0, e2_carry_reg};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      mpd_f_reg <= 64'd0;
+    end else if (!clear) begin
+      if (e2_seed_reg) begin
+        mpd_f_reg <= e2_value_reg;
+      end else if (e2_filt_reg) begin
+        mpd_f_reg <= {filt_hi_sum, e2_lo_reg};
+      end
+    end
+  end
+
+  // Compare the offset with the prediction, high half
+  wire [32:0] q_hi_diff = {e2_hi_reg[31], e2_hi_reg} + {~pred_reg[63], ~pred_reg[63:32]} + {32'd0, e2_carry_reg};
+
+  reg e3_valid_reg;
+  reg [63:0] e3_ofs_reg;
+  reg [64:0] e3_q_reg;
+
+  always @(posedge clk) begin
+    if (rst || clear) begin
+      e3_valid_reg <= 1'b0;
+    end else begin
+      e3_valid_reg <= e2_valid_reg && (e2_kind_reg == KIND_SYNC);
+    end
+    if (e2_valid_reg && (e2_kind_reg == KIND_SYNC)) begin
+      e3_ofs_reg <= e2_value_reg;
+      e3_q_reg   <= {q_hi_diff, e2_lo_reg};
+    end
+  end
+
+  // Gate the offset
+  wire       ofs_beyond = (cfg_ofs_gate != 32'd0) && beyond_gate(e3_q_reg, cfg_ofs_gate);
+  wire [8:0] ofs_count_inc = {1'b0, ofs_count_reg} + 9'd1;
+
+  reg        ofs_seed_next;
+  reg  [7:0] ofs_count_next;
+  reg        ofs_take;
+  reg        ofs_reject;
+  reg        ofs_restart;
+
+  always @* begin
+    ofs_seed_next  = ofs_seed_reg;
+    ofs_count_next = ofs_count_reg;
+    ofs_take       = 1'b0;
+    ofs_reject     = 1'b0;
+    ofs_restart    = 1'b0;
+    if (e3_valid_reg) begin
+      if (ofs_seed_reg) begin
+        ofs_take       = 1'b1;
+        ofs_seed_next  = 1'b0;
+        ofs_count_next = 8'd0;
+      end else if (ofs_beyond) begin
+        ofs_reject     = 1'b1;
+        ofs_count_next = ofs_count_inc[7:0];
+        if (ofs_count_inc >= {1'b0, cfg_reseed_cnt}) begin
+          ofs_restart    = 1'b1;
+          ofs_seed_next  = 1'b1;
+          ofs_count_next = 8'd0;
+        end
+      end else begin
+        ofs_take       = 1'b1;
+        ofs_count_next = 8'd0;
+      end
+    end
+    if (reseed) begin
+      ofs_seed_next  = 1'b1;
+      ofs_count_next = 8'd0;
+    end
+  end
+
+  reg        ofs_valid_reg;
+  reg [63:0] ofs_reg;
+  reg        ofs_outlier_reg;
+  reg        ofs_restart_reg;
+  reg [31:0] sts_mpd_reg;
+
+  always @(posedge clk) begin
+    if (rst || clear) begin
+      ofs_valid_reg   <= 1'b0;
+      ofs_outlier_reg <= 1'b0;
+      ofs_restart_reg <= 1'b0;
+      ofs_seed_reg    <= 1'b1;
+      ofs_count_reg   <= 8'd0;
+    end else begin
+      ofs_valid_reg   <= ofs_take;
+      ofs_outlier_reg <= ofs_reject;
+      ofs_restart_reg <= ofs_restart;
+      ofs_seed_reg    <= ofs_seed_next;
+      ofs_count_reg   <= ofs_count_next;
+    end
+    if (rst) begin
+      ofs_reg  <= 64'd0;
+      pred_reg <= 64'd0;
+    end else if (ofs_take && !clear) begin
+      ofs_reg  <= e3_ofs_reg;
+      pred_reg <= e3_ofs_reg;
+    end
+  end
+
+  // Saturate mpd_f for status
+  always @(posedge clk) begin
+    if (rst) begin
+      sts_mpd_reg <= 32'd0;
+    end else if (mpd_f_reg[63]) begin
+      sts_mpd_reg <= 32'd0;
+    end else if (mpd_f_reg[62:32] != 31'd0) begin
+      sts_mpd_reg <= 32'hFFFF_FFFF;
+    end else begin
+      sts_mpd_reg <= mpd_f_reg[31:0];
+    end
+  end
+
+  assign ofs_valid   = ofs_valid_reg;
+  assign ofs         = ofs_reg;
+  assign sts_ofs     = pred_reg;
+  assign sts_mpd     = sts_mpd_reg;
+  assign sts_ofs_big = big_reg;
+  assign sts_big_sec = big_sec_reg;
+  assign sts_big_ns  = big_ns_reg;
+  assign dly_outlier = dly_outlier_reg;
+  assign ofs_outlier = ofs_outlier_reg;
+  assign reseed_inc  = dly_restart_reg || ofs_restart_reg;
+  assign offset_inc  = ofs_valid_reg;
+
+endmodule
