@@ -1,1 +1,3 @@
+rtl/mto_servo_mul.v
+rtl/mto_servo_add.v
 rtl/mto_servo.v

@@ -1,1 +1,2 @@
+rtl/mto_tod_pulse.v
 rtl/mto_tod.v

@@ -1,0 +1,1 @@
+dv/checkers/mto_servo_chk.sv

@@ -1,0 +1,1 @@
+dv/checkers/mto_tod_chk.sv

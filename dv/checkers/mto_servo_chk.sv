@@ -1,0 +1,106 @@
+// Servo checkers
+
+module mto_servo_chk #(
+    parameter int DDMTD_LOG2N = 14
+) (
+    input logic        clk,
+    input logic        rst,
+    input logic        epoch,
+    input logic        slew_valid,
+    input logic        align_valid,
+    input logic        trim_valid,
+    input logic        exch_reseed,
+    input logic        m_ffw_valid,
+    input logic        m_ffw_ready,
+    input logic [39:0] m_ffw_data,
+    input logic [ 2:0] sts_servo_state,
+    input logic        sts_locked,
+    input logic        sts_aligned
+);
+
+  localparam int UPDATE_LAT = 64;
+  localparam logic [2:0] ST_PLL = 3'd2;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (rst);
+
+  // Epoch is a single-cycle pulse
+  a_epoch_pulse :
+  assert property (epoch |=> !epoch);
+
+  // FFW held while the PLL has not taken it
+  a_ffw_hold :
+  assert property (m_ffw_valid && !m_ffw_ready |=> m_ffw_valid && $stable(m_ffw_data));
+  a_ffw_known :
+  assert property (!$isunknown(m_ffw_valid) && (!m_ffw_valid || !$isunknown(m_ffw_data)));
+
+  // Commands leave only with the update, a fixed time after the epoch
+  a_update_time :
+  assert property (trim_valid |-> $past(epoch, UPDATE_LAT));
+  a_update_pulse :
+  assert property (trim_valid |=> !trim_valid);
+  a_slew_with_update :
+  assert property (slew_valid |-> trim_valid);
+  a_align_with_update :
+  assert property (align_valid |-> trim_valid);
+  a_reseed_with_update :
+  assert property (exch_reseed |-> trim_valid && sts_servo_state == ST_PLL);
+
+  // State codes and status
+  a_state_legal :
+  assert property (sts_servo_state <= ST_PLL);
+  a_locked_in_pll :
+  assert property (sts_locked |-> sts_servo_state == ST_PLL);
+  a_aligned_locked :
+  assert property (sts_aligned |-> sts_locked);
+  a_known :
+  assert property (!$isunknown({slew_valid, align_valid, trim_valid, exch_reseed}));
+
+endmodule
+
+module mto_servo_mul_chk (
+    input logic clk,
+    input logic rst,
+    input logic s_valid,
+    input logic busy
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (rst);
+
+  // A new operand only after the four chunks of the previous one
+  a_start_spacing :
+  assert property (s_valid |=> !s_valid ##1 !s_valid ##1 !s_valid);
+  a_start_idle :
+  assert property (s_valid |-> !busy || $past(s_valid, 4));
+
+endmodule
+
+bind mto_servo mto_servo_chk #(
+    .DDMTD_LOG2N(DDMTD_LOG2N)
+) u_servo_chk (
+    .clk            (clk),
+    .rst            (rst),
+    .epoch          (epoch),
+    .slew_valid     (slew_valid),
+    .align_valid    (align_valid),
+    .trim_valid     (trim_valid),
+    .exch_reseed    (exch_reseed),
+    .m_ffw_valid    (m_ffw_valid),
+    .m_ffw_ready    (m_ffw_ready),
+    .m_ffw_data     (m_ffw_data),
+    .sts_servo_state(sts_servo_state),
+    .sts_locked     (sts_locked),
+    .sts_aligned    (sts_aligned)
+);
+
+bind mto_servo_mul mto_servo_mul_chk u_servo_mul_chk (
+    .clk    (clk),
+    .rst    (rst),
+    .s_valid(s_valid),
+    .busy   (busy_reg)
+);

@@ -1,0 +1,640 @@
+// TOD unit testbench
+
+`timescale 1ns / 1ps
+
+`include "mto_defs.vh"
+
+module tb_tod;
+
+  localparam int LOG2N = 10;
+  localparam int EPOCH = 1 << LOG2N;
+  localparam longint MAX_CYCLES = 400_000;
+  localparam int HBUF = 64;
+
+  // Model time unit is 2^-48 ns
+  localparam logic signed [127:0] NS_UNIT = 128'sd1 <<< 48;
+  localparam logic signed [127:0] SEC_UNIT = 128'sd1000000000 * NS_UNIT;
+  localparam logic signed [127:0] TOD_WRAP = SEC_UNIT <<< 48;
+  localparam logic signed [127:0] PERIOD = (128'sd2 <<< 48) + 128'sd157625986957967;
+  localparam logic [63:0] HALF32 = (64'd1 << 32) + 64'h47AE147A;
+
+  // Command latencies to the leading TOD
+  localparam int LAT_TRIM = 8;
+  localparam int LAT_SHARE = 7;
+  localparam int LAT_MOVE = 10;
+  localparam int LAT_STEP = 5;
+  localparam int LAT_GEN = 5;
+  localparam int START = 3;
+
+  logic clk = 0;
+  logic rst = 1;
+
+  logic [31:0] cfg_slew_max;
+  logic [7:0] cfg_gen;
+  logic [23:0] cfg_pps_width;
+  logic cfg_per_en;
+  logic [47:0] cfg_per_start_sec;
+  logic [29:0] cfg_per_start_ns;
+  logic [29:0] cfg_per_period;
+  logic [15:0] cfg_per_width;
+  logic slew_valid;
+  logic [63:0] slew_add;
+  logic align_valid;
+  logic [31:0] align_move;
+  logic trim_valid;
+  logic [39:0] trim;
+  logic step_valid;
+  logic [47:0] step_sec;
+  logic [29:0] step_ns;
+  logic [15:0] step_frac;
+
+  wire [47:0] tod_sec;
+  wire [29:0] tod_ns;
+  wire [31:0] tod_frac;
+  wire [93:0] tod_la;
+  wire [7:0] tod_la_gen;
+  wire [93:0] hist_tod;
+  wire [7:0] hist_gen;
+  wire [31:0] tod_res;
+  wire [63:0] slew_rem;
+  wire pps;
+  wire per_out;
+
+  mto_tod #(
+      .DDMTD_LOG2N(LOG2N)
+  ) dut (
+      .clk              (clk),
+      .rst              (rst),
+      .cfg_slew_max     (cfg_slew_max),
+      .cfg_gen          (cfg_gen),
+      .cfg_pps_width    (cfg_pps_width),
+      .cfg_per_en       (cfg_per_en),
+      .cfg_per_start_sec(cfg_per_start_sec),
+      .cfg_per_start_ns (cfg_per_start_ns),
+      .cfg_per_period   (cfg_per_period),
+      .cfg_per_width    (cfg_per_width),
+      .slew_valid       (slew_valid),
+      .slew_add         (slew_add),
+      .align_valid      (align_valid),
+      .align_move       (align_move),
+      .trim_valid       (trim_valid),
+      .trim             (trim),
+      .step_valid       (step_valid),
+      .step_sec         (step_sec),
+      .step_ns          (step_ns),
+      .step_frac        (step_frac),
+      .tod_sec          (tod_sec),
+      .tod_ns           (tod_ns),
+      .tod_frac         (tod_frac),
+      .tod_la           (tod_la),
+      .tod_la_gen       (tod_la_gen),
+      .hist_tod         (hist_tod),
+      .hist_gen         (hist_gen),
+      .tod_res          (tod_res),
+      .slew_rem         (slew_rem),
+      .pps              (pps),
+      .per_out          (per_out)
+  );
+
+  always #1.28 clk = ~clk;
+
+  // Watchdog on the clock itself
+  longint watchdog = 0;
+  always @(posedge clk) begin
+    watchdog++;
+    if (watchdog > MAX_CYCLES + 100) $fatal(1, "tb_tod: watchdog expired");
+  end
+
+  int passed = 0;
+  int failed = 0;
+  longint cycle = 0;
+
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= 20) $display("tb_tod: FAIL cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  // ------------------------------------------------------------------
+  // Reference model
+
+  logic signed [127:0] lead_hist[HBUF];
+  logic [7:0] gen_hist[HBUF];
+  bit jump_hist[HBUF];
+  logic signed [127:0] lead;
+  logic signed [127:0] trim_active;
+  logic signed [63:0] rem;
+  logic signed [63:0] share_hist[HBUF];
+  logic signed [127:0] move_sched[HBUF];
+  logic signed [127:0] step_sched[HBUF];
+  logic signed [127:0] trim_sched[HBUF];
+  bit trim_sched_v[HBUF];
+  bit step_sched_v[HBUF];
+
+  // Window of DUT slew shares for the per-epoch bound
+  logic signed [63:0] share_win[EPOCH];
+  logic signed [127:0] share_win_sum;
+  logic signed [63:0] rem_dut_prev;
+  bit rem_cmd_prev;
+  int slew_windows;
+
+  // Pulse model state
+  logic [47:0] pps_due;
+  logic [47:0] per_due_sec;
+  logic [29:0] per_due_ns;
+  bit per_armed;
+  bit per_next_ok;
+  bit per_en_prev;
+  bit per_en_seen;
+  int pps_left;
+  int per_left;
+  int pps_fires;
+  int per_fires;
+
+  // Inputs of the previous cycle for decisions made one cycle ahead
+  logic per_en_q;
+  logic [47:0] per_start_sec_q;
+  logic [29:0] per_start_ns_q;
+  logic [29:0] per_period_q;
+  logic [31:0] slew_max_prev;
+
+  function automatic logic signed [127:0] wrap_tod(input logic signed [127:0] t);
+    logic signed [127:0] r;
+    r = t % TOD_WRAP;
+    if (r < 0) r = r + TOD_WRAP;
+    return r;
+  endfunction
+
+  function automatic logic [47:0] t_sec(input logic signed [127:0] t);
+    return 48'(t / SEC_UNIT);
+  endfunction
+
+  function automatic logic [29:0] t_ns(input logic signed [127:0] t);
+    return 30'((t % SEC_UNIT) / NS_UNIT);
+  endfunction
+
+  function automatic logic [47:0] t_frac(input logic signed [127:0] t);
+    return 48'(t % NS_UNIT);
+  endfunction
+
+  function automatic logic [93:0] t_stamp(input logic signed [127:0] t);
+    logic [47:0] f;
+    f = t_frac(t);
+    return {t_sec(t), t_ns(t), f[47:32]};
+  endfunction
+
+  function automatic logic signed [127:0] hist_at(input longint k);
+    if (k < 0) return 0;
+    return lead_hist[k%HBUF];
+  endfunction
+
+  function automatic logic signed [127:0] sext64(input logic [63:0] v);
+    return {{64{v[63]}}, v};
+  endfunction
+
+  // Seconds a before b, modulo 2^48
+  function automatic bit sec_behind(input logic [47:0] a, input logic [47:0] b);
+    logic [47:0] d;
+    d = a - b;
+    return d[47];
+  endfunction
+
+  // Alignment move floor(-a x T / 2^32) with T the nominal period
+  function automatic logic signed [127:0] move_of(input logic [31:0] a);
+    logic signed [127:0] p;
+    p = -({{96{a[31]}}, a} * PERIOD);
+    return p >>> 32;
+  endfunction
+
+  // TOD + T/2 on the bus value, in (sec, ns)
+  function automatic void half_ahead(input logic signed [127:0] t, output logic [47:0] s,
+                                     output logic [29:0] n);
+    logic [63:0] sub;
+    logic [47:0] f;
+    f   = t_frac(t);
+    sub = ({34'd0, t_ns(t)} << 32) + {32'd0, f[47:16]} + HALF32;
+    s   = t_sec(t);
+    if (sub >= (64'd1000000000 << 32)) begin
+      sub = sub - (64'd1000000000 << 32);
+      s   = s + 1;
+    end
+    n = 30'(sub >> 32);
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Stimulus state
+
+  int trim_gap;
+  int slew_gap;
+  int align_gap;
+  int phase;
+  longint next_step;
+  logic signed [127:0] step_amount;
+
+  task automatic idle_inputs();
+    slew_valid  = 0;
+    align_valid = 0;
+    trim_valid  = 0;
+    step_valid  = 0;
+  endtask
+
+  // Set up a step by a signed amount in 2^-48 ns, in the register format
+  task automatic request_step(input logic signed [127:0] amount);
+    logic signed [127:0] s;
+    logic signed [127:0] sub;
+    s   = amount / SEC_UNIT;
+    sub = amount % SEC_UNIT;
+    if (sub < 0) begin
+      sub = sub + SEC_UNIT;
+      s   = s - 1;
+    end
+    step_valid = 1;
+    step_sec = 48'(s);
+    step_ns = 30'(sub / NS_UNIT);
+    step_frac = 16'((sub % NS_UNIT) >> 32);
+    cfg_gen = cfg_gen + 1;
+  endtask
+
+  function automatic logic signed [127:0] step_value();
+    return {{80{step_sec[47]}}, step_sec} * SEC_UNIT + 128'(step_ns) * NS_UNIT +
+        (128'(step_frac) <<< 32);
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Per-cycle check, stimulus and model update at the falling edge
+
+  initial begin
+    logic signed [127:0] tod_now;
+    logic signed [127:0] tod_hist;
+    logic signed [127:0] inc;
+    logic signed [127:0] cap;
+    logic signed [63:0] share;
+    logic [47:0] xs;
+    logic [29:0] xn;
+    logic [37:0] sub38;
+    logic [63:0] res64;
+    logic [47:0] f48;
+    real cyc;
+    real res_real;
+    bit jump;
+    bit reached;
+    bit load;
+    bit advance;
+    bit en;
+    int k;
+
+    cfg_slew_max = 32'h0001_0000;
+    cfg_gen = 8'd0;
+    cfg_pps_width = 24'd20;
+    cfg_per_en = 0;
+    cfg_per_start_sec = 0;
+    cfg_per_start_ns = 0;
+    cfg_per_period = 30'd1000;
+    cfg_per_width = 16'd5;
+    slew_add = 0;
+    align_move = 0;
+    trim = 0;
+    step_sec = 0;
+    step_ns = 0;
+    step_frac = 0;
+    idle_inputs();
+
+    for (k = 0; k < HBUF; k++) begin
+      lead_hist[k] = 0;
+      gen_hist[k] = 0;
+      jump_hist[k] = 0;
+      share_hist[k] = 0;
+      move_sched[k] = 0;
+      step_sched[k] = 0;
+      step_sched_v[k] = 0;
+      trim_sched[k] = 0;
+      trim_sched_v[k] = 0;
+    end
+    for (k = 0; k < EPOCH; k++) share_win[k] = 0;
+    share_win_sum = 0;
+    lead = 0;
+    trim_active = 0;
+    rem = 0;
+    rem_dut_prev = 0;
+    rem_cmd_prev = 0;
+    slew_windows = 0;
+    pps_due = 48'd1;
+    per_due_sec = 0;
+    per_due_ns = 0;
+    per_armed = 0;
+    per_next_ok = 0;
+    per_en_prev = 0;
+    per_en_seen = 0;
+    pps_left = 0;
+    per_left = 0;
+    pps_fires = 0;
+    per_fires = 0;
+    per_en_q = 0;
+    per_start_sec_q = 0;
+    per_start_ns_q = 0;
+    per_period_q = 30'd1000;
+    slew_max_prev = 32'h0001_0000;
+    trim_gap = 300;
+    slew_gap = 500;
+    align_gap = 700;
+    phase = 0;
+    next_step = 0;
+
+    $display("tb_tod: reset");
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    rst = 0;
+    $display("tb_tod: start, DDMTD_LOG2N %0d", LOG2N);
+
+    forever begin
+      // ---------------- checks of cycle `cycle`
+      tod_now = hist_at(cycle - 12);
+      tod_hist = hist_at(cycle - 28);
+      f48 = t_frac(tod_now);
+
+      check(tod_la == t_stamp(lead), $sformatf("tod_la %h expected %h", tod_la, t_stamp(lead)));
+      check(tod_la_gen == ((cycle >= LAT_GEN) ? gen_hist[(cycle-LAT_GEN)%HBUF] : 8'd0), $sformatf(
+            "tod_la_gen %0d", tod_la_gen));
+      check({tod_sec, tod_ns, tod_frac} == {t_sec(tod_now), t_ns(tod_now), f48[47:16]}, $sformatf(
+            "tod %0d.%09d+%h expected %0d.%09d+%h",
+            tod_sec,
+            tod_ns,
+            tod_frac,
+            t_sec(
+                tod_now
+            ),
+            t_ns(
+                tod_now
+            ),
+            f48[47:16]
+            ));
+      check(hist_tod == t_stamp(tod_hist), $sformatf(
+            "hist_tod %h expected %h", hist_tod, t_stamp(tod_hist)));
+      check(hist_gen == ((cycle >= 28 + LAT_GEN) ? gen_hist[(cycle-28-LAT_GEN)%HBUF] : 8'd0),
+            $sformatf("hist_gen %0d", hist_gen));
+      check(slew_rem == rem, $sformatf("slew_rem %0d expected %0d", $signed(slew_rem), rem));
+
+      // Residue exactly, and against a real-valued computation
+      sub38 = 38'(({34'd0, t_ns(tod_now)} << 32) + {32'd0, f48[47:16]});
+      res64 = {26'd0, sub38} * 64'd25;
+      check(tod_res == res64[37:6], $sformatf("tod_res %h expected %h", tod_res, res64[37:6]));
+      cyc = (real'(t_ns(tod_now)) + real'(f48[47:16]) / 4294967296.0) / 2.56;
+      cyc = cyc - $floor(cyc);
+      if (cyc >= 0.5) cyc = cyc - 1.0;
+      res_real = real'($signed(tod_res)) / 4294967296.0;
+      check(
+          (res_real - cyc < 1e-6) && (cyc - res_real < 1e-6) ||
+                (res_real - cyc > 0.999999) || (cyc - res_real > 0.999999),
+          $sformatf("tod_res %f real %f", res_real, cyc));
+
+      // Slew bound from the DUT's own remainder over every epoch-long window
+      if (!rst && cycle > 0 && !rem_cmd_prev) begin
+        share = rem_dut_prev - $signed(slew_rem);
+        check((share <= (64'sd1 <<< 54)) && (share >= -(64'sd1 <<< 54)), "share magnitude");
+      end else begin
+        share = 0;
+      end
+      if (cfg_slew_max != slew_max_prev) begin
+        for (k = 0; k < EPOCH; k++) share_win[k] = 0;
+        share_win_sum = 0;
+      end
+      slew_max_prev = cfg_slew_max;
+      share_win_sum = share_win_sum - share_win[cycle%EPOCH] + share;
+      share_win[cycle%EPOCH] = share;
+      cap = 128'(cfg_slew_max) <<< 32;
+      if (share_win_sum > cap || share_win_sum < -cap) begin
+        check(0, $sformatf("slew of %0d in one epoch exceeds %0d", share_win_sum, cap));
+      end
+      if (share_win_sum > cap - (cap >>> LOG2N) || share_win_sum < (cap >>> LOG2N) - cap) begin
+        slew_windows++;
+      end
+      rem_dut_prev = slew_rem;
+
+      // PPS and periodic output for TOD(cycle)
+      half_ahead(tod_now, xs, xn);
+      jump = (cycle >= 12) ? jump_hist[(cycle-12)%HBUF] : 0;
+      if (jump) begin
+        pps_due = xs + 1;
+      end else if (!sec_behind(xs, pps_due)) begin
+        pps_due  = pps_due + 1;
+        pps_left = int'(cfg_pps_width);
+        pps_fires++;
+        $display("tb_tod: cycle %0d PPS at TOD %0d.%09d", cycle, t_sec(tod_now), t_ns(tod_now));
+      end
+      en = per_en_q;
+      load = en && !per_en_prev;
+      reached = (xs == per_due_sec) ? (xn >= per_due_ns) : !sec_behind(xs, per_due_sec);
+      advance = en && !load && !jump && reached && per_next_ok;
+      if (advance && per_armed) begin
+        per_left = int'(cfg_per_width);
+        per_fires++;
+      end
+      if (!en || load || jump) per_armed = 0;
+      else if (!reached) per_armed = 1;
+      per_next_ok = !load && !advance;
+      if (load) begin
+        per_due_sec = per_start_sec_q;
+        per_due_ns  = per_start_ns_q;
+      end else if (advance) begin
+        if (32'(per_due_ns) + 32'(per_period_q) >= 32'd1000000000) begin
+          per_due_ns  = 30'(32'(per_due_ns) + 32'(per_period_q) - 32'd1000000000);
+          per_due_sec = per_due_sec + 1;
+        end else begin
+          per_due_ns = per_due_ns + per_period_q;
+        end
+      end
+      per_en_prev = en;
+      check(pps == (pps_left > 0), $sformatf("pps %0d expected %0d", pps, pps_left > 0));
+      check(per_out == (per_left > 0), $sformatf("per_out %0d expected %0d", per_out, per_left > 0
+            ));
+      if (pps_left > 0) pps_left--;
+      if (per_left > 0) per_left--;
+
+      if (failed > 20) $fatal(1, "tb_tod: too many failures");
+
+      // ---------------- stimulus for this cycle
+      idle_inputs();
+      per_en_q = cfg_per_en;
+      per_start_sec_q = cfg_per_start_sec;
+      per_start_ns_q = cfg_per_start_ns;
+      per_period_q = cfg_per_period;
+
+      if (phase >= 1) begin
+        if (--trim_gap == 0) begin
+          trim_gap   = 200 + $urandom_range(0, 400);
+          trim_valid = 1;
+          case ($urandom_range(
+              0, 3
+          ))
+            0: trim = 40'h7F_FFFF_FFFF;
+            1: trim = 40'h80_0000_0000;
+            default: trim = 40'($signed($urandom_range(0, 32'hFFFF_FFFF)) <<< $urandom_range(0, 8));
+          endcase
+        end
+        if (--slew_gap == 0) begin
+          slew_gap   = 300 + $urandom_range(0, 1500);
+          slew_valid = 1;
+          case ($urandom_range(
+              0, 5
+          ))
+            0: slew_add = 64'h7FFF_FFFF_FFFF_FFFF;
+            1: slew_add = 64'h8000_0000_0000_0000;
+            2: slew_add = -(64'($urandom_range(1, 32'hFFFF)) << 32);
+            default: slew_add = {{32{1'b0}}, $urandom()} << $urandom_range(0, 30);
+          endcase
+          if ($urandom_range(0, 1)) slew_add = -slew_add;
+        end
+        if (--align_gap == 0) begin
+          align_gap   = 100 + $urandom_range(0, 900);
+          align_valid = 1;
+          case ($urandom_range(
+              0, 4
+          ))
+            0: align_move = 32'h8000_0000;
+            1: align_move = 32'h7FFF_FFFF;
+            default: align_move = $urandom() >>> $urandom_range(0, 8);
+          endcase
+        end
+      end
+
+      // Scenario schedule
+      case (cycle)
+        100: begin
+          $display("tb_tod: step to just before 1 s");
+          next_step   = 101;
+          step_amount = SEC_UNIT - 128'sd1000 * NS_UNIT - lead - 128'sd7 * PERIOD;
+        end
+        2000: begin
+          $display("tb_tod: trims, slews and alignment moves");
+          phase = 1;
+        end
+        4000: cfg_slew_max = 32'h0000_0100;
+        9000: cfg_slew_max = 32'hFFFF_FFFF;
+        11000: begin
+          $display("tb_tod: step to 5 s");
+          next_step   = 11001;
+          step_amount = 128'sd5 * SEC_UNIT - lead - 128'sd6 * PERIOD;
+        end
+        12000: begin
+          $display("tb_tod: step back across a second boundary");
+          next_step   = 12001;
+          step_amount = -(lead % SEC_UNIT) - 128'sd300 * NS_UNIT + 128'sd123;
+        end
+        14000: cfg_slew_max = 32'h0000_3000;
+        16000: begin
+          $display("tb_tod: step forward by many seconds to just before a boundary");
+          next_step = 16001;
+          step_amount = 128'sd1234567 * SEC_UNIT + (SEC_UNIT - (lead % SEC_UNIT)) -
+              128'sd500 * NS_UNIT;
+        end
+        18000: begin
+          $display("tb_tod: periodic output with its start in the past");
+          cfg_per_start_sec = t_sec(lead);
+          cfg_per_start_ns = 30'd0;
+          cfg_per_period = 30'd9999;
+          cfg_per_width = 16'd7;
+          cfg_per_en = 1;
+        end
+        30000: begin
+          $display("tb_tod: step forward over periodic due times");
+          next_step   = 30001;
+          step_amount = 128'sd55555 * NS_UNIT + 128'sd77;
+        end
+        36000: begin
+          $display("tb_tod: step back by 2 s through zero");
+          next_step   = 36001;
+          step_amount = -(lead + 128'sd2 * SEC_UNIT);
+        end
+        38000: begin
+          cfg_per_en = 0;
+          cfg_pps_width = 24'd3;
+        end
+        39000: begin
+          $display("tb_tod: periodic output with its start ahead");
+          cfg_per_start_sec = t_sec(hist_at(cycle - 12));
+          cfg_per_start_ns  = 30'(t_ns(hist_at(cycle - 12)) + 30'd2000);
+          if (t_ns(hist_at(cycle - 12)) > 30'd999000000) cfg_per_start_ns = 30'd0;
+          cfg_per_period = 30'd2560;
+          cfg_per_width = 16'd1;
+          cfg_per_en = 1;
+        end
+        44000: begin
+          $display("tb_tod: step to just before a second with the slew running");
+          next_step   = 44001;
+          step_amount = SEC_UNIT - (lead % SEC_UNIT) - 128'sd200 * NS_UNIT;
+        end
+        default: ;
+      endcase
+      if (cycle == next_step) request_step(step_amount);
+
+      // ---------------- model update to the next cycle
+      if (trim_valid) begin
+        trim_sched[(cycle+LAT_TRIM)%HBUF]   = {{88{trim[39]}}, trim};
+        trim_sched_v[(cycle+LAT_TRIM)%HBUF] = 1;
+      end
+      if (align_valid) move_sched[(cycle+LAT_MOVE)%HBUF] = move_of(align_move);
+      if (step_valid) begin
+        step_sched[(cycle+LAT_STEP)%HBUF]   = step_value();
+        step_sched_v[(cycle+LAT_STEP)%HBUF] = 1;
+      end
+      gen_hist[cycle%HBUF] = cfg_gen;
+
+      // Slew share for the next cycle
+      cap = 128'(cfg_slew_max) <<< (32 - LOG2N);
+      if (step_valid) begin
+        rem = 0;
+        share_hist[(cycle+1)%HBUF] = 0;
+      end else if (slew_valid) begin
+        tod_now = sext64(rem) + sext64(slew_add);
+        if (tod_now > 128'sh7FFF_FFFF_FFFF_FFFF) rem = 64'sh7FFF_FFFF_FFFF_FFFF;
+        else if (tod_now < -(128'sd1 <<< 63)) rem = 64'sh8000_0000_0000_0000;
+        else rem = 64'(tod_now);
+        share_hist[(cycle+1)%HBUF] = 0;
+      end else begin
+        if (sext64(rem) > cap) share = 64'(cap);
+        else if (sext64(rem) < -cap) share = 64'(-cap);
+        else share = rem;
+        rem = rem - share;
+        share_hist[(cycle+1)%HBUF] = share;
+      end
+      rem_cmd_prev = slew_valid || step_valid;
+
+      // Leading TOD of the next cycle
+      cycle++;
+      lead_hist[(cycle-1)%HBUF] = lead;
+      if (trim_sched_v[cycle%HBUF]) trim_active = trim_sched[cycle%HBUF];
+      trim_sched_v[cycle%HBUF] = 0;
+      if (cycle >= START) begin
+        inc = PERIOD + trim_active + move_sched[cycle%HBUF];
+        if (cycle - LAT_SHARE >= 0) inc = inc + sext64(share_hist[(cycle-LAT_SHARE)%HBUF]);
+        if (step_sched_v[cycle%HBUF]) inc = inc + step_sched[cycle%HBUF];
+        lead = wrap_tod(lead + inc);
+      end
+      jump_hist[cycle%HBUF] = step_sched_v[cycle%HBUF];
+      move_sched[cycle%HBUF] = 0;
+      step_sched_v[cycle%HBUF] = 0;
+      lead_hist[cycle%HBUF] = lead;
+
+      if (cycle % 5000 == 0) begin
+        $display("tb_tod: cycle %0d TOD %0d.%09d, %0d passed, %0d failed, PPS %0d, periodic %0d",
+                 cycle, tod_sec, tod_ns, passed, failed, pps_fires, per_fires);
+      end
+      if (cycle == 48000) break;
+      @(negedge clk);
+    end
+
+    // Coverage of the scenario
+    check(pps_fires >= 4, $sformatf("PPS fired %0d times", pps_fires));
+    check(per_fires >= 8, $sformatf("periodic output fired %0d times", per_fires));
+    check(slew_windows > 0, "no epoch came within one share of the slew bound");
+    $display("tb_tod: PPS %0d, periodic %0d, epochs at the slew bound %0d", pps_fires, per_fires,
+             slew_windows);
+    $display("tb_tod: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_tod: failures");
+    $finish;
+  end
+
+endmodule

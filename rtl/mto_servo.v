@@ -1,0 +1,683 @@
+// Servo loops
+
+`include "mto_defs.vh"
+
+module mto_servo #(
+    parameter NUM_PORTS   = 4,
+    parameter DDMTD_LOG2N = 14
+) (
+    input wire clk,
+    input wire rst,
+
+    input wire                   cfg_servo_en,
+    input wire                   cfg_time_en,
+    input wire                   cfg_align_en,
+    input wire [            2:0] cfg_ref_port,
+    input wire [`MTO_GAIN_W-1:0] cfg_fll_gain,
+    input wire [`MTO_GAIN_W-1:0] cfg_freq_kp,
+    input wire [`MTO_GAIN_W-1:0] cfg_freq_ki,
+    input wire [`MTO_GAIN_W-1:0] cfg_time_kp,
+    input wire [`MTO_GAIN_W-1:0] cfg_time_ki,
+    input wire [`MTO_GAIN_W-1:0] cfg_align_gain,
+    input wire [           31:0] cfg_ffw_max,
+    input wire [           31:0] cfg_ffw_dmax,
+    input wire [           31:0] cfg_align_max,
+    input wire [           31:0] cfg_trim_max,
+    input wire [           31:0] cfg_lock_ph_thr,
+    input wire [           31:0] cfg_unlock_ph_thr,
+    input wire [           31:0] cfg_lock_ofs_thr,
+    input wire [           31:0] cfg_unlock_ofs_thr,
+    input wire [            7:0] cfg_lock_cnt,
+    input wire [           31:0] cfg_align_thr,
+    input wire [           31:0] cfg_unalign_thr,
+    // Used by holdover and reconfiguration, which are not part of this release
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [           15:0] cfg_exch_timeout,
+    input wire                   commit_applied,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output wire epoch,
+
+    input wire [  `MTO_PH_W*NUM_PORTS-1:0] ph,
+    input wire [            NUM_PORTS-1:0] ph_ok,
+    // Used by holdover, which is not part of this release
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [            NUM_PORTS-1:0] ph_sample,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [`MTO_FDET_W*NUM_PORTS-1:0] fdet,
+    input wire [            NUM_PORTS-1:0] fdet_valid,
+    input wire [            NUM_PORTS-1:0] in_range,
+    input wire [            NUM_PORTS-1:0] stopped,
+    input wire [            NUM_PORTS-1:0] link,
+    input wire [                     31:0] tod_res,
+    // Used by reconfiguration, which is not part of this release
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [                     63:0] slew_rem,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire                             ofs_valid,
+    input wire [           `MTO_OFS_W-1:0] ofs,
+
+    output wire                   slew_valid,
+    output wire [           63:0] slew_add,
+    output wire                   align_valid,
+    output wire [           31:0] align_move,
+    output wire                   trim_valid,
+    output wire [`MTO_TRIM_W-1:0] trim,
+    output wire                   exch_reseed,
+
+    output wire                  m_ffw_valid,
+    input  wire                  m_ffw_ready,
+    output wire [`MTO_FFW_W-1:0] m_ffw_data,
+
+    output wire [            2:0] sts_servo_state,
+    output wire                   sts_locked,
+    output wire                   sts_aligned,
+    output wire                   sts_ref_ok,
+    output wire [ `MTO_FFW_W-1:0] sts_ffw,
+    output wire [`MTO_TRIM_W-1:0] sts_trim,
+    output wire [           31:0] sts_phase_err,
+    output wire [           31:0] sts_residue
+);
+
+  localparam P = NUM_PORTS;
+  localparam N = DDMTD_LOG2N;
+  localparam PH_W = `MTO_PH_W;
+  localparam FDET_W = `MTO_FDET_W;
+  localparam FFW_W = `MTO_FFW_W;
+  localparam TRIM_W = `MTO_TRIM_W;
+  localparam OFS_W = `MTO_OFS_W;
+  localparam GAIN_W = `MTO_GAIN_W;
+
+  localparam [2:0] ST_FREE = 3'd0;
+  localparam [2:0] ST_FLL = 3'd1;
+  localparam [2:0] ST_PLL = 3'd2;
+
+  // Update sequence, in cycles after the epoch cycle
+  localparam SEQ_W = 7;
+  localparam SEQ_SAMPLED = 1;
+  localparam SEQ_MUL_KI = 2;
+  localparam SEQ_MUL_KP = 6;
+  localparam SEQ_MUL_FLL = 10;
+  localparam SEQ_MUL_AL = 14;
+  localparam SEQ_MUL_TKI = 18;
+  localparam SEQ_MUL_TKP = 22;
+  localparam MUL_LAT = 8;
+  localparam SEQ_COMMIT = 63;
+
+  // Handover when |fdet| < 2^(37-N)
+  localparam HANDOVER_LOG2 = 37 - N;
+
+  localparam [31:0] CAP_LIMIT = 32'h7FFF_FFFF;
+
+  // An FFW change per epoch is within FFW_DMAX, so 33 bits signed
+  localparam STEP_W = 33;
+
+  // ------------------------------------------------------------------
+  // Epoch timer
+
+  reg [N-1:0] epoch_cnt_reg;
+  reg         epoch_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      epoch_cnt_reg <= {N{1'b0}};
+      epoch_reg     <= 1'b0;
+    end else begin
+      epoch_cnt_reg <= epoch_cnt_reg + 1'b1;
+      epoch_reg     <= &epoch_cnt_reg;
+    end
+  end
+
+  assign epoch = epoch_reg;
+
+  // ------------------------------------------------------------------
+  // Reference port inputs and the newest fdet and offset of the epoch
+
+  localparam PORT_W = (P > 1) ? $clog2(P) : 1;
+  localparam [3:0] PORTS = P[3:0];
+
+  wire [PORT_W-1:0] ref_port = ({1'b0, cfg_ref_port} < PORTS) ? cfg_ref_port[PORT_W-1:0] :
+                                                               {PORT_W{1'b0}};
+
+  wire [PH_W-1:0] ref_ph = ph[PH_W*ref_port+:PH_W];
+  wire [FDET_W-1:0] ref_fdet = fdet[FDET_W*ref_port+:FDET_W];
+  wire ref_fdet_valid = fdet_valid[ref_port];
+  wire ref_usable = link[ref_port] && !stopped[ref_port] && in_range[ref_port];
+
+  reg [FDET_W-1:0] fdet_hold_reg;
+  reg fdet_new_reg;
+  reg [OFS_W-1:0] ofs_hold_reg;
+  reg ofs_new_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      fdet_hold_reg <= {FDET_W{1'b0}};
+      fdet_new_reg  <= 1'b0;
+      ofs_hold_reg  <= {OFS_W{1'b0}};
+      ofs_new_reg   <= 1'b0;
+    end else begin
+      if (ref_fdet_valid) begin
+        fdet_hold_reg <= ref_fdet;
+      end
+      fdet_new_reg <= (fdet_new_reg || ref_fdet_valid) && !epoch_reg;
+      if (ofs_valid) begin
+        ofs_hold_reg <= ofs;
+      end
+      ofs_new_reg <= (ofs_new_reg || ofs_valid) && !epoch_reg;
+    end
+  end
+
+  // Sample in the epoch cycle
+  reg [  PH_W-1:0] smp_ph_reg;
+  reg              smp_ph_ok_reg;
+  reg              smp_ref_ok_reg;
+  reg [      31:0] smp_res_reg;
+  reg [FDET_W-1:0] smp_fdet_reg;
+  reg              smp_fdet_new_reg;
+  reg [ OFS_W-1:0] smp_ofs_reg;
+  reg              smp_ofs_new_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      smp_ph_reg       <= {PH_W{1'b0}};
+      smp_ph_ok_reg    <= 1'b0;
+      smp_ref_ok_reg   <= 1'b0;
+      smp_res_reg      <= 32'd0;
+      smp_fdet_reg     <= {FDET_W{1'b0}};
+      smp_fdet_new_reg <= 1'b0;
+      smp_ofs_reg      <= {OFS_W{1'b0}};
+      smp_ofs_new_reg  <= 1'b0;
+    end else if (epoch_reg) begin
+      smp_ph_reg       <= ref_ph;
+      smp_ph_ok_reg    <= ph_ok[ref_port];
+      smp_ref_ok_reg   <= ref_usable;
+      smp_res_reg      <= tod_res;
+      smp_fdet_reg     <= ref_fdet_valid ? ref_fdet : fdet_hold_reg;
+      smp_fdet_new_reg <= fdet_new_reg || ref_fdet_valid;
+      smp_ofs_reg      <= ofs_valid ? ofs : ofs_hold_reg;
+      smp_ofs_new_reg  <= ofs_new_reg || ofs_valid;
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Update sequence counter
+
+  reg [SEQ_W-1:0] seq_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      seq_reg <= {SEQ_W{1'b0}};
+    end else if (epoch_reg) begin
+      seq_reg <= SEQ_SAMPLED;
+    end else if (seq_reg == SEQ_COMMIT) begin
+      seq_reg <= {SEQ_W{1'b0}};
+    end else if (seq_reg != {SEQ_W{1'b0}}) begin
+      seq_reg <= seq_reg + 1'b1;
+    end
+  end
+
+  wire                            commit = seq_reg == SEQ_COMMIT;
+
+  // ------------------------------------------------------------------
+  // Loop registers
+
+  reg  [                     2:0] state_reg;
+  reg  [               FFW_W-1:0] ffw_reg;
+  reg  [                    63:0] freq_int_reg;
+  reg  [                PH_W-1:0] setpoint_reg;
+  reg  [                    63:0] time_int_reg;
+  reg  [              TRIM_W-1:0] trim_reg;
+  reg  [               OFS_W-1:0] ofs_last_reg;
+  reg  [                     7:0] lock_cnt_reg;
+  reg  [                     7:0] align_cnt_reg;
+  reg                             locked_reg;
+  reg                             aligned_reg;
+
+  // ------------------------------------------------------------------
+  // Errors and magnitudes. These and the loop terms below run freely and settle
+  // long before the commit, because their operands hold from the sampling on.
+
+  reg  [                PH_W-1:0] err_reg;
+  reg  [                    32:0] err_abs_reg;
+  reg  [                    32:0] res_abs_reg;
+  reg  [               OFS_W-1:0] ofs_cur_reg;
+  reg  [                 OFS_W:0] ofs_abs_reg;
+  reg                             fdet_small_reg;
+  reg                             lock_in_ph_reg;
+  reg                             lock_out_ph_reg;
+  reg                             lock_in_ofs_reg;
+  reg                             lock_out_ofs_reg;
+  reg                             align_in_reg;
+  reg                             align_out_reg;
+
+  wire [FDET_W-HANDOVER_LOG2-1:0] fdet_high = smp_fdet_reg[FDET_W-1:HANDOVER_LOG2];
+  wire [       HANDOVER_LOG2-1:0] fdet_low = smp_fdet_reg[HANDOVER_LOG2-1:0];
+
+  always @(posedge clk) begin
+    // Phase error, residue and offset
+    err_reg <= setpoint_reg - smp_ph_reg;
+    ofs_cur_reg <= smp_ofs_new_reg ? smp_ofs_reg : ofs_last_reg;
+
+    // Magnitudes
+    err_abs_reg <= err_reg[PH_W-1] ? {1'b0, ~err_reg} + 33'd1 : {1'b0, err_reg};
+    res_abs_reg <= smp_res_reg[31] ? {1'b0, ~smp_res_reg} + 33'd1 : {1'b0, smp_res_reg};
+    ofs_abs_reg <= ofs_cur_reg[OFS_W-1] ? {1'b0, ~ofs_cur_reg} + 1'b1 : {1'b0, ofs_cur_reg};
+    fdet_small_reg <= (fdet_high == {(FDET_W-HANDOVER_LOG2){1'b0}}) ||
+                      ((fdet_high == {(FDET_W-HANDOVER_LOG2){1'b1}}) &&
+                       (fdet_low != {HANDOVER_LOG2{1'b0}}));
+
+    // Thresholds
+    lock_in_ph_reg <= err_abs_reg < {1'b0, cfg_lock_ph_thr};
+    lock_out_ph_reg <= err_abs_reg > {1'b0, cfg_unlock_ph_thr};
+    lock_in_ofs_reg <= ofs_abs_reg < {33'd0, cfg_lock_ofs_thr};
+    lock_out_ofs_reg <= ofs_abs_reg > {33'd0, cfg_unlock_ofs_thr};
+    align_in_reg <= res_abs_reg < {1'b0, cfg_align_thr};
+    align_out_reg <= res_abs_reg > {1'b0, cfg_unalign_thr};
+  end
+
+  // ------------------------------------------------------------------
+  // Gains through the shared multiplier
+
+  reg               mul_start;
+  reg  [      63:0] mul_operand;
+  reg  [GAIN_W-1:0] mul_gain;
+  wire              mul_valid;
+  wire [      63:0] mul_result;
+
+  always @* begin
+    mul_start   = 1'b1;
+    mul_operand = {{(64-PH_W){err_reg[PH_W-1]}}, err_reg};
+    mul_gain    = cfg_freq_ki;
+    case (seq_reg)
+      SEQ_MUL_KI: begin
+      end
+      SEQ_MUL_KP: begin
+        mul_gain = cfg_freq_kp;
+      end
+      SEQ_MUL_FLL: begin
+        mul_operand = {{(64-FDET_W){smp_fdet_reg[FDET_W-1]}}, smp_fdet_reg};
+        mul_gain    = cfg_fll_gain;
+      end
+      SEQ_MUL_AL: begin
+        mul_operand = {{32{smp_res_reg[31]}}, smp_res_reg};
+        mul_gain    = cfg_align_gain;
+      end
+      SEQ_MUL_TKI: begin
+        mul_operand = ofs_cur_reg;
+        mul_gain    = cfg_time_ki;
+      end
+      SEQ_MUL_TKP: begin
+        mul_operand = ofs_cur_reg;
+        mul_gain    = cfg_time_kp;
+      end
+      default: begin
+        mul_start = 1'b0;
+      end
+    endcase
+  end
+
+  mto_servo_mul u_mul (
+      .clk      (clk),
+      .rst      (rst),
+      .s_valid  (mul_start),
+      .s_operand(mul_operand),
+      .s_gain   (mul_gain),
+      .m_valid  (mul_valid),
+      .m_result (mul_result)
+  );
+
+  reg [63:0] gain_ki_reg;
+  reg [63:0] gain_kp_reg;
+  reg [63:0] gain_fll_reg;
+  reg [63:0] gain_align_reg;
+  reg [63:0] gain_tki_reg;
+  reg [63:0] gain_tkp_reg;
+
+  always @(posedge clk) begin
+    if (mul_valid) begin
+      case (seq_reg)
+        SEQ_MUL_KI + MUL_LAT:  gain_ki_reg    <= mul_result;
+        SEQ_MUL_KP + MUL_LAT:  gain_kp_reg    <= mul_result;
+        SEQ_MUL_FLL + MUL_LAT: gain_fll_reg   <= mul_result;
+        SEQ_MUL_AL + MUL_LAT:  gain_align_reg <= mul_result;
+        SEQ_MUL_TKI + MUL_LAT: gain_tki_reg   <= mul_result;
+        SEQ_MUL_TKP + MUL_LAT: gain_tkp_reg   <= mul_result;
+        default: ;
+      endcase
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Frequency loop
+
+  wire        pll_mode = state_reg == ST_PLL;
+  wire [63:0] ffw_wide = {{(64 - FFW_W) {ffw_reg[FFW_W-1]}}, ffw_reg};
+  wire [63:0] freq_try;
+  wire [63:0] ffw_raw;
+
+  // I_f + k_f
+  mto_servo_add u_add_int (
+      .clk(clk),
+      .a  (freq_int_reg),
+      .b  (gain_ki_reg),
+      .sub(1'b0),
+      .y  (freq_try)
+  );
+
+  // p_f + i_try, or ffw + gain(FLL_GAIN, fdet)
+  mto_servo_add u_add_raw (
+      .clk(clk),
+      .a  (pll_mode ? gain_kp_reg : ffw_wide),
+      .b  (pll_mode ? freq_try : gain_fll_reg),
+      .sub(1'b0),
+      .y  (ffw_raw)
+  );
+
+  // Range and rate limits
+  wire [30:0] ffw_cap_mant = cfg_ffw_max[31] ? CAP_LIMIT[30:0] : cfg_ffw_max[30:0];
+  wire signed [64:0] ffw_cap = {26'd0, ffw_cap_mant, 8'd0};
+  wire signed [64:0] ffw_raw_wide = {ffw_raw[63], ffw_raw};
+  wire signed [41:0] ffw_dmax = {10'd0, cfg_ffw_dmax};
+
+  reg signed [FFW_W:0] ffw_lim_reg;
+  reg signed [FFW_W+1:0] ffw_step_reg;
+  reg signed [STEP_W-1:0] ffw_step_lim_reg;
+  reg [FFW_W-1:0] ffw_new_reg;
+  reg freq_hold_reg;
+
+  // The new FFW lies between ffw and ffw_lim, so the low bits of the sum are exact
+  wire [FFW_W-1:0]        ffw_new_sum  = ffw_reg +
+                                         {{(FFW_W-STEP_W){ffw_step_lim_reg[STEP_W-1]}}, ffw_step_lim_reg};
+  wire signed [64:0] ffw_new_ext = {{(65 - FFW_W) {ffw_new_reg[FFW_W-1]}}, ffw_new_reg};
+  wire ki_pos = !gain_ki_reg[63] && (gain_ki_reg != 64'd0);
+  wire ki_neg = gain_ki_reg[63];
+
+  always @(posedge clk) begin
+    // clamp(ffw_raw, A_f)
+    if (ffw_raw_wide > ffw_cap) begin
+      ffw_lim_reg <= ffw_cap[FFW_W:0];
+    end else if (ffw_raw_wide < -ffw_cap) begin
+      ffw_lim_reg <= -ffw_cap[FFW_W:0];
+    end else begin
+      ffw_lim_reg <= ffw_raw_wide[FFW_W:0];
+    end
+
+    // clamp(ffw_lim - ffw, FFW_DMAX)
+    ffw_step_reg <= {ffw_lim_reg[FFW_W], ffw_lim_reg} - {{2{ffw_reg[FFW_W-1]}}, ffw_reg};
+    if (ffw_step_reg > ffw_dmax) begin
+      ffw_step_lim_reg <= ffw_dmax[STEP_W-1:0];
+    end else if (ffw_step_reg < -ffw_dmax) begin
+      ffw_step_lim_reg <= -ffw_dmax[STEP_W-1:0];
+    end else begin
+      ffw_step_lim_reg <= ffw_step_reg[STEP_W-1:0];
+    end
+    ffw_new_reg <= ffw_new_sum;
+
+    // Conditional integration
+    freq_hold_reg <= (ffw_new_ext != ffw_raw_wide) &&
+                     ((ki_pos && (ffw_raw_wide > ffw_new_ext)) ||
+                      (ki_neg && (ffw_raw_wide < ffw_new_ext)));
+  end
+
+  // ------------------------------------------------------------------
+  // Alignment
+
+  wire        [    31:0] align_cap = cfg_align_max[31] ? CAP_LIMIT : cfg_align_max;
+  wire signed [    64:0] align_cap_wide = {33'd0, align_cap};
+  wire signed [    64:0] gain_align_wide = {gain_align_reg[63], gain_align_reg};
+
+  reg         [    31:0] align_reg;
+  reg         [PH_W-1:0] setpoint_new_reg;
+
+  always @(posedge clk) begin
+    if (gain_align_wide > align_cap_wide) begin
+      align_reg <= align_cap;
+    end else if (gain_align_wide < -align_cap_wide) begin
+      align_reg <= -align_cap;
+    end else begin
+      align_reg <= gain_align_reg[31:0];
+    end
+    setpoint_new_reg <= setpoint_reg + align_reg;
+  end
+
+  // ------------------------------------------------------------------
+  // Time loop
+
+  wire        [63:0] time_try;
+  wire        [30:0] trim_cap_mant = cfg_trim_max[31] ? CAP_LIMIT[30:0] : cfg_trim_max[30:0];
+  wire signed [64:0] trim_cap = {26'd0, trim_cap_mant, 8'd0};
+  wire signed [64:0] time_try_wide = {time_try[63], time_try};
+  wire signed [63:0] gain_tkp = gain_tkp_reg;
+  wire        [31:0] slew_neg = -gain_tkp_reg[31:0];
+
+  // I_t - k_t
+  mto_servo_add u_add_time (
+      .clk(clk),
+      .a  (time_int_reg),
+      .b  (gain_tki_reg),
+      .sub(1'b1),
+      .y  (time_try)
+  );
+
+  reg [TRIM_W-1:0] trim_new_reg;
+  reg              time_hold_reg;
+  reg [      63:0] slew_new_reg;
+
+  always @(posedge clk) begin
+    // clamp(t_try, A_t), and hold I_t when clamped in the update direction
+    if (time_try_wide > trim_cap) begin
+      trim_new_reg  <= trim_cap[TRIM_W-1:0];
+      time_hold_reg <= gain_tki_reg[63];
+    end else if (time_try_wide < -trim_cap) begin
+      trim_new_reg  <= -trim_cap[TRIM_W-1:0];
+      time_hold_reg <= !gain_tki_reg[63] && (gain_tki_reg != 64'd0);
+    end else begin
+      trim_new_reg  <= time_try_wide[TRIM_W-1:0];
+      time_hold_reg <= 1'b0;
+    end
+
+    // sat64(-gain(TIME_KP, o) x 2^32)
+    if (gain_tkp <= -64'sh8000_0000) begin
+      slew_new_reg <= 64'h7FFF_FFFF_FFFF_FFFF;
+    end else if (gain_tkp > 64'sh8000_0000) begin
+      slew_new_reg <= 64'h8000_0000_0000_0000;
+    end else begin
+      slew_new_reg <= {slew_neg, 32'd0};
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Commit at the end of the sequence
+
+  wire servo_on = cfg_servo_en;
+  wire go_free = !servo_on;
+  wire go_fll = servo_on && (state_reg == ST_FREE);
+  wire fll_ready = smp_ref_ok_reg && smp_fdet_new_reg;
+  wire handover = servo_on && (state_reg == ST_FLL) && fll_ready && fdet_small_reg && smp_ph_ok_reg;
+  wire fll_update = servo_on && (state_reg == ST_FLL) && fll_ready && !handover;
+  wire pll_update = servo_on && (state_reg == ST_PLL) && smp_ref_ok_reg && smp_ph_ok_reg;
+  wire time_update = pll_update && cfg_time_en && smp_ofs_new_reg;
+  wire align_update = pll_update && cfg_align_en;
+
+  wire lock_out = lock_out_ph_reg || (cfg_time_en && lock_out_ofs_reg);
+  wire lock_in = lock_in_ph_reg && (!cfg_time_en || lock_in_ofs_reg);
+
+  wire [7:0] lock_cnt_inc = (lock_cnt_reg == 8'hFF) ? 8'hFF : lock_cnt_reg + 1'b1;
+  wire [7:0] align_cnt_inc = (align_cnt_reg == 8'hFF) ? 8'hFF : align_cnt_reg + 1'b1;
+
+  reg [7:0] lock_cnt_next;
+  reg locked_next;
+  reg [7:0] align_cnt_next;
+  reg aligned_next;
+
+  always @* begin
+    lock_cnt_next  = 8'd0;
+    locked_next    = 1'b0;
+    align_cnt_next = 8'd0;
+    aligned_next   = 1'b0;
+    if (pll_update) begin
+      // Lock
+      if (lock_out) begin
+        lock_cnt_next = 8'd0;
+        locked_next   = 1'b0;
+      end else if (lock_in) begin
+        lock_cnt_next = lock_cnt_inc;
+        locked_next   = locked_reg || (lock_cnt_inc >= cfg_lock_cnt);
+      end else begin
+        lock_cnt_next = 8'd0;
+        locked_next   = locked_reg;
+      end
+
+      // Alignment status follows the new lock
+      if (!locked_next || align_out_reg) begin
+        align_cnt_next = 8'd0;
+        aligned_next   = 1'b0;
+      end else if (align_in_reg) begin
+        align_cnt_next = align_cnt_inc;
+        aligned_next   = aligned_reg || (align_cnt_inc >= cfg_lock_cnt);
+      end else begin
+        align_cnt_next = 8'd0;
+        aligned_next   = aligned_reg;
+      end
+    end
+  end
+
+  reg            slew_valid_reg;
+  reg [    63:0] slew_add_reg;
+  reg            align_valid_reg;
+  reg [    31:0] align_move_reg;
+  reg            trim_valid_reg;
+  reg            reseed_reg;
+  reg            ref_ok_reg;
+  reg [PH_W-1:0] phase_err_reg;
+  reg [    31:0] residue_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      state_reg       <= ST_FREE;
+      ffw_reg         <= {FFW_W{1'b0}};
+      freq_int_reg    <= 64'd0;
+      setpoint_reg    <= {PH_W{1'b0}};
+      time_int_reg    <= 64'd0;
+      trim_reg        <= {TRIM_W{1'b0}};
+      ofs_last_reg    <= {OFS_W{1'b0}};
+      lock_cnt_reg    <= 8'd0;
+      align_cnt_reg   <= 8'd0;
+      locked_reg      <= 1'b0;
+      aligned_reg     <= 1'b0;
+      slew_valid_reg  <= 1'b0;
+      slew_add_reg    <= 64'd0;
+      align_valid_reg <= 1'b0;
+      align_move_reg  <= 32'd0;
+      trim_valid_reg  <= 1'b0;
+      reseed_reg      <= 1'b0;
+      ref_ok_reg      <= 1'b0;
+      phase_err_reg   <= {PH_W{1'b0}};
+      residue_reg     <= 32'd0;
+    end else begin
+      slew_valid_reg  <= commit && time_update;
+      align_valid_reg <= commit && align_update;
+      trim_valid_reg  <= commit;
+      reseed_reg      <= commit && handover;
+
+      if (commit) begin
+        ofs_last_reg  <= ofs_cur_reg;
+        ref_ok_reg    <= smp_ref_ok_reg;
+        residue_reg   <= smp_res_reg;
+        lock_cnt_reg  <= lock_cnt_next;
+        locked_reg    <= locked_next;
+        align_cnt_reg <= align_cnt_next;
+        aligned_reg   <= aligned_next;
+
+        // State and frequency loop
+        if (go_free) begin
+          state_reg    <= ST_FREE;
+          ffw_reg      <= {FFW_W{1'b0}};
+          freq_int_reg <= 64'd0;
+          setpoint_reg <= {PH_W{1'b0}};
+          time_int_reg <= 64'd0;
+          trim_reg     <= {TRIM_W{1'b0}};
+        end else if (go_fll) begin
+          state_reg <= ST_FLL;
+        end else if (handover) begin
+          state_reg    <= ST_PLL;
+          setpoint_reg <= smp_ph_reg;
+          freq_int_reg <= ffw_wide;
+        end else if (fll_update) begin
+          ffw_reg <= ffw_new_reg;
+        end else if (pll_update) begin
+          ffw_reg       <= ffw_new_reg;
+          phase_err_reg <= err_reg;
+          if (!freq_hold_reg) begin
+            freq_int_reg <= freq_try;
+          end
+          if (align_update) begin
+            setpoint_reg <= setpoint_new_reg;
+          end
+        end
+
+        // Alignment move
+        if (align_update) begin
+          align_move_reg <= align_reg;
+        end
+
+        // Time loop
+        if (time_update) begin
+          slew_add_reg <= slew_new_reg;
+          trim_reg     <= trim_new_reg;
+          if (!time_hold_reg) begin
+            time_int_reg <= time_try;
+          end
+        end
+      end
+    end
+  end
+
+  assign slew_valid  = slew_valid_reg;
+  assign slew_add    = slew_add_reg;
+  assign align_valid = align_valid_reg;
+  assign align_move  = align_move_reg;
+  assign trim_valid  = trim_valid_reg;
+  assign trim        = trim_reg;
+  assign exch_reseed = reseed_reg;
+
+  // ------------------------------------------------------------------
+  // Offer the newest FFW whenever the interface is free
+
+  reg  [FFW_W-1:0] ffw_out_reg;
+  reg  [FFW_W-1:0] ffw_taken_reg;
+  reg              ffw_valid_reg;
+
+  wire             ffw_xfer = ffw_valid_reg && m_ffw_ready;
+  wire [FFW_W-1:0] ffw_taken_next = ffw_xfer ? ffw_out_reg : ffw_taken_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ffw_out_reg   <= {FFW_W{1'b0}};
+      ffw_taken_reg <= {FFW_W{1'b0}};
+      ffw_valid_reg <= 1'b0;
+    end else begin
+      ffw_taken_reg <= ffw_taken_next;
+      if (!ffw_valid_reg || m_ffw_ready) begin
+        ffw_out_reg   <= ffw_reg;
+        ffw_valid_reg <= ffw_reg != ffw_taken_next;
+      end
+    end
+  end
+
+  assign m_ffw_valid     = ffw_valid_reg;
+  assign m_ffw_data      = ffw_out_reg;
+
+  // ------------------------------------------------------------------
+  // Status
+
+  assign sts_servo_state = state_reg;
+  assign sts_locked      = locked_reg;
+  assign sts_aligned     = aligned_reg;
+  assign sts_ref_ok      = ref_ok_reg;
+  assign sts_ffw         = ffw_reg;
+  assign sts_trim        = trim_reg;
+  assign sts_phase_err   = phase_err_reg;
+  assign sts_residue     = residue_reg;
+
+endmodule
