@@ -1,0 +1,1 @@
+dv/checkers/mto_common_chk.sv

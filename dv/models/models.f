@@ -1,0 +1,1 @@
+dv/models/fakeregfile_64x64.v
