@@ -13,7 +13,7 @@ RUNFLAGS   := +verilator+rand+reset+2 +verilator+seed+1
 UNITS      := $(patsubst dv/unit/tb_%.sv,%,$(wildcard dv/unit/tb_*.sv))
 TOP_TESTS  := $(shell cat dv/tests/ci_tests.txt 2>/dev/null | grep -v '^\#' | awk '{print $$1}')
 
-.PHONY: all lint test elab unit top clean
+.PHONY: all lint test elab unit top clean regs
 
 all: lint test elab
 
@@ -72,6 +72,10 @@ elab:
 	@mkdir -p $(BUILD)/elab
 	@TMPDIR=/tmp yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 	@bash syn/elab_check.sh $(BUILD)/elab/yosys.log
+
+# Generated register files
+regs:
+	python3 scripts/gen_regs.py
 
 clean:
 	rm -rf $(BUILD)

@@ -79,7 +79,9 @@ The completer has no wait states: ``s_apb_pready`` is high in every access
 phase except while ``rst`` is high, when it is low. ``s_apb_pslverr`` is
 raised in the access phase for an address outside the map, a write to a
 read-only register, and a write to the shadow bank while a commit is pending.
-Such a write changes nothing. Writes honour ``s_apb_pstrb`` byte by byte.
+Such a write changes nothing. Addresses with ``s_apb_paddr[1:0]`` not zero,
+and the rows of ports at or above ``NUM_PORTS``, are outside the map. A read
+outside the map returns zero. Writes honour ``s_apb_pstrb`` byte by byte.
 Reads of write-only registers return zero. A read of a record word with an
 empty FIFO returns zero.
 
@@ -161,6 +163,8 @@ k    Name               Counts
 12   TX_BAD             TX frames with status BAD_FCS, ABORT, RUNT or
                         MALFORMED
 ===  =================  ==================================================
+
+Slots k = 13 to 15 have no counter and read as zero.
 
 Exchange counters ``XCNT[k]``:
 

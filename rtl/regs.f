@@ -1,1 +1,3 @@
 rtl/mto_regs.v
+rtl/mto_regs_check.v
+rtl/mto_regs_cnt.v

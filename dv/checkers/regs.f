@@ -1,0 +1,1 @@
+dv/checkers/mto_regs_chk.sv

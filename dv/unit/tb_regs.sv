@@ -1,0 +1,1528 @@
+// Marettimo-PTP register file testbench
+
+`include "mto_defs.vh"
+
+module tb_regs;
+
+  parameter int NUM_PORTS = 4;
+  parameter int DDMTD_LOG2N = 14;
+  parameter int TS_FIFO_DEPTH = 16;
+  localparam int P = NUM_PORTS;
+  localparam int PORT_COUNTERS = 13;
+  localparam int EXCH_COUNTERS = 8;
+  localparam int WATCHDOG = 2000000;
+
+  //--------------------------------------------------------------------------
+  // Clock, reset and the device
+  //--------------------------------------------------------------------------
+
+  logic clk;
+  logic rst;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  logic                     psel;
+  logic                     penable;
+  logic                     pwrite;
+  logic [             11:0] paddr;
+  logic [             31:0] pwdata;
+  logic [              3:0] pstrb;
+  wire  [             31:0] prdata;
+  wire                      pready;
+  wire                      pslverr;
+  logic                     epoch;
+
+  wire                      cfg_servo_en;
+  wire                      cfg_time_en;
+  wire                      cfg_align_en;
+  wire  [              2:0] cfg_ref_port;
+  wire  [              7:0] cfg_domain;
+  wire  [             79:0] cfg_master_id;
+  wire  [             63:0] cfg_own_clock_id;
+  wire  [  `MTO_GAIN_W-1:0] cfg_fll_gain;
+  wire  [  `MTO_GAIN_W-1:0] cfg_freq_kp;
+  wire  [  `MTO_GAIN_W-1:0] cfg_freq_ki;
+  wire  [  `MTO_GAIN_W-1:0] cfg_time_kp;
+  wire  [  `MTO_GAIN_W-1:0] cfg_time_ki;
+  wire  [  `MTO_GAIN_W-1:0] cfg_align_gain;
+  wire  [             31:0] cfg_ffw_max;
+  wire  [             31:0] cfg_ffw_dmax;
+  wire  [             31:0] cfg_slew_max;
+  wire  [             31:0] cfg_align_max;
+  wire  [             31:0] cfg_trim_max;
+  wire  [             31:0] cfg_lock_ph_thr;
+  wire  [             31:0] cfg_unlock_ph_thr;
+  wire  [             31:0] cfg_lock_ofs_thr;
+  wire  [             31:0] cfg_unlock_ofs_thr;
+  wire  [              7:0] cfg_lock_cnt;
+  wire  [             31:0] cfg_align_thr;
+  wire  [             31:0] cfg_unalign_thr;
+  wire  [             31:0] cfg_dly_gate;
+  wire  [             31:0] cfg_ofs_gate;
+  wire  [              7:0] cfg_reseed_cnt;
+  wire  [              3:0] cfg_dly_filt;
+  wire  [             15:0] cfg_exch_timeout;
+  wire  [             15:0] cfg_dgl_win;
+  wire  [              7:0] cfg_one_step_en;
+  wire  [              7:0] cfg_one_step_norec;
+  wire  [             23:0] cfg_pps_width;
+  wire                      cfg_per_en;
+  wire  [   `MTO_SEC_W-1:0] cfg_per_start_sec;
+  wire  [    `MTO_NS_W-1:0] cfg_per_start_ns;
+  wire  [    `MTO_NS_W-1:0] cfg_per_period;
+  wire  [             15:0] cfg_per_width;
+  wire  [         32*P-1:0] cfg_rx_lat;
+  wire  [         32*P-1:0] cfg_tx_lat;
+  wire  [         32*P-1:0] cfg_asym;
+  wire  [   `MTO_GEN_W-1:0] cfg_gen;
+  wire                      commit_applied;
+  wire                      step_valid;
+  wire  [   `MTO_SEC_W-1:0] step_sec;
+  wire  [    `MTO_NS_W-1:0] step_ns;
+  wire  [ `MTO_TFRAC_W-1:0] step_frac;
+
+  logic [   `MTO_SEC_W-1:0] tod_sec;
+  logic [    `MTO_NS_W-1:0] tod_ns;
+  logic [             31:0] tod_frac;
+  logic [              2:0] sts_servo_state;
+  logic                     sts_locked;
+  logic                     sts_aligned;
+  logic                     sts_ref_ok;
+  logic [   `MTO_FFW_W-1:0] sts_ffw;
+  logic [  `MTO_TRIM_W-1:0] sts_trim;
+  logic [             31:0] sts_phase_err;
+  logic [             31:0] sts_residue;
+  logic [             63:0] sts_ofs;
+  logic [             31:0] sts_mpd;
+  logic                     sts_ofs_big;
+  logic [             31:0] sts_big_sec;
+  logic [             31:0] sts_big_ns;
+  logic [            P-1:0] sts_link;
+  logic [            P-1:0] sts_ph_ok;
+  logic [            P-1:0] sts_in_range;
+  logic [            P-1:0] sts_stopped;
+  logic [`MTO_FDET_W*P-1:0] sts_fdet;
+  logic [         16*P-1:0] cnt_inc_port;
+  logic [              7:0] cnt_inc_exch;
+  logic [`MTO_HREC_W*P-1:0] rx_fifo_data;
+  logic [          7*P-1:0] rx_fifo_level;
+  wire  [            P-1:0] rx_fifo_pop;
+  logic [`MTO_HREC_W*P-1:0] tx_fifo_data;
+  logic [          7*P-1:0] tx_fifo_level;
+  wire  [            P-1:0] tx_fifo_pop;
+  wire                      irq;
+
+  mto_regs #(
+      .NUM_PORTS    (NUM_PORTS),
+      .DDMTD_LOG2N  (DDMTD_LOG2N),
+      .TS_FIFO_DEPTH(TS_FIFO_DEPTH)
+  ) dut (
+      .clk               (clk),
+      .rst               (rst),
+      .s_apb_psel        (psel),
+      .s_apb_penable     (penable),
+      .s_apb_pwrite      (pwrite),
+      .s_apb_paddr       (paddr),
+      .s_apb_pwdata      (pwdata),
+      .s_apb_pstrb       (pstrb),
+      .s_apb_prdata      (prdata),
+      .s_apb_pready      (pready),
+      .s_apb_pslverr     (pslverr),
+      .epoch             (epoch),
+      .cfg_servo_en      (cfg_servo_en),
+      .cfg_time_en       (cfg_time_en),
+      .cfg_align_en      (cfg_align_en),
+      .cfg_ref_port      (cfg_ref_port),
+      .cfg_domain        (cfg_domain),
+      .cfg_master_id     (cfg_master_id),
+      .cfg_own_clock_id  (cfg_own_clock_id),
+      .cfg_fll_gain      (cfg_fll_gain),
+      .cfg_freq_kp       (cfg_freq_kp),
+      .cfg_freq_ki       (cfg_freq_ki),
+      .cfg_time_kp       (cfg_time_kp),
+      .cfg_time_ki       (cfg_time_ki),
+      .cfg_align_gain    (cfg_align_gain),
+      .cfg_ffw_max       (cfg_ffw_max),
+      .cfg_ffw_dmax      (cfg_ffw_dmax),
+      .cfg_slew_max      (cfg_slew_max),
+      .cfg_align_max     (cfg_align_max),
+      .cfg_trim_max      (cfg_trim_max),
+      .cfg_lock_ph_thr   (cfg_lock_ph_thr),
+      .cfg_unlock_ph_thr (cfg_unlock_ph_thr),
+      .cfg_lock_ofs_thr  (cfg_lock_ofs_thr),
+      .cfg_unlock_ofs_thr(cfg_unlock_ofs_thr),
+      .cfg_lock_cnt      (cfg_lock_cnt),
+      .cfg_align_thr     (cfg_align_thr),
+      .cfg_unalign_thr   (cfg_unalign_thr),
+      .cfg_dly_gate      (cfg_dly_gate),
+      .cfg_ofs_gate      (cfg_ofs_gate),
+      .cfg_reseed_cnt    (cfg_reseed_cnt),
+      .cfg_dly_filt      (cfg_dly_filt),
+      .cfg_exch_timeout  (cfg_exch_timeout),
+      .cfg_dgl_win       (cfg_dgl_win),
+      .cfg_one_step_en   (cfg_one_step_en),
+      .cfg_one_step_norec(cfg_one_step_norec),
+      .cfg_pps_width     (cfg_pps_width),
+      .cfg_per_en        (cfg_per_en),
+      .cfg_per_start_sec (cfg_per_start_sec),
+      .cfg_per_start_ns  (cfg_per_start_ns),
+      .cfg_per_period    (cfg_per_period),
+      .cfg_per_width     (cfg_per_width),
+      .cfg_rx_lat        (cfg_rx_lat),
+      .cfg_tx_lat        (cfg_tx_lat),
+      .cfg_asym          (cfg_asym),
+      .cfg_gen           (cfg_gen),
+      .commit_applied    (commit_applied),
+      .step_valid        (step_valid),
+      .step_sec          (step_sec),
+      .step_ns           (step_ns),
+      .step_frac         (step_frac),
+      .tod_sec           (tod_sec),
+      .tod_ns            (tod_ns),
+      .tod_frac          (tod_frac),
+      .sts_servo_state   (sts_servo_state),
+      .sts_locked        (sts_locked),
+      .sts_aligned       (sts_aligned),
+      .sts_ref_ok        (sts_ref_ok),
+      .sts_ffw           (sts_ffw),
+      .sts_trim          (sts_trim),
+      .sts_phase_err     (sts_phase_err),
+      .sts_residue       (sts_residue),
+      .sts_ofs           (sts_ofs),
+      .sts_mpd           (sts_mpd),
+      .sts_ofs_big       (sts_ofs_big),
+      .sts_big_sec       (sts_big_sec),
+      .sts_big_ns        (sts_big_ns),
+      .sts_link          (sts_link),
+      .sts_ph_ok         (sts_ph_ok),
+      .sts_in_range      (sts_in_range),
+      .sts_stopped       (sts_stopped),
+      .sts_fdet          (sts_fdet),
+      .cnt_inc_port      (cnt_inc_port),
+      .cnt_inc_exch      (cnt_inc_exch),
+      .rx_fifo_data      (rx_fifo_data),
+      .rx_fifo_level     (rx_fifo_level),
+      .rx_fifo_pop       (rx_fifo_pop),
+      .tx_fifo_data      (tx_fifo_data),
+      .tx_fifo_level     (tx_fifo_level),
+      .tx_fifo_pop       (tx_fifo_pop),
+      .irq               (irq)
+  );
+
+  //--------------------------------------------------------------------------
+  // Results
+  //--------------------------------------------------------------------------
+
+  int passed;
+  int failed;
+
+  function automatic void check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("tb_regs: FAIL at %0t: %s", $time, what);
+    end
+  endfunction
+
+  //--------------------------------------------------------------------------
+  // Register table from doc/registers.csv
+  //--------------------------------------------------------------------------
+
+  typedef struct {
+    string         reg_name;
+    int            offset;
+    int            pstride;
+    int            istride;
+    int            icount;
+    bit            per_port;
+    string access;
+    string         field;
+    int            msb;
+    int            lsb;
+    longint        reset;
+    bit            ranged;
+    longint        low;
+    longint        high;
+  } field_t;
+
+  typedef struct {
+    string         name;
+    string access;
+    bit [31:0]     mask;
+    bit [31:0]     reset;
+    int            port;
+    int            index;
+  } reg_t;
+
+  field_t fields    [$];
+  reg_t   regs      [int];
+  int     reg_fields[int] [$];
+
+  task automatic exp_add(string r, int offset, int pstride, int istride, int icount, int per_port,
+                         string access, string f, int msb, int lsb, longint reset, int ranged,
+                         longint low, longint high);
+    field_t e;
+    e.reg_name = r;
+    e.offset   = offset;
+    e.pstride  = pstride;
+    e.istride  = istride;
+    e.icount   = icount;
+    e.per_port = per_port[0];
+    e.access   = access;
+    e.field    = f;
+    e.msb      = msb;
+    e.lsb      = lsb;
+    e.reset    = reset;
+    e.ranged   = ranged[0];
+    e.low      = low;
+    e.high     = high;
+    fields.push_back(e);
+  endtask
+
+  `include "unit/tb_regs_exp.svh"
+
+  function automatic bit [31:0] field_mask(int fi);
+    return 32'((64'd1 << (fields[fi].msb + 1)) - (64'd1 << fields[fi].lsb));
+  endfunction
+
+  // Expand the repeated rows into one entry per address
+  function automatic void build_map();
+    for (int fi = 0; fi < fields.size(); fi++) begin
+      int ports = fields[fi].per_port ? P : 1;
+      for (int p = 0; p < ports; p++) begin
+        for (int k = 0; k < fields[fi].icount; k++) begin
+          int   a = fields[fi].offset + fields[fi].pstride * p + fields[fi].istride * k;
+          reg_t r;
+          if (regs.exists(a)) begin
+            r = regs[a];
+          end else begin
+            r.name   = fields[fi].reg_name;
+            r.access = fields[fi].access;
+            r.mask   = 0;
+            r.reset  = 0;
+            r.port   = p;
+            r.index  = k;
+          end
+          r.mask |= field_mask(fi);
+          r.reset |= 32'(fields[fi].reset << fields[fi].lsb);
+          regs[a] = r;
+          reg_fields[a].push_back(fi);
+        end
+      end
+    end
+  endfunction
+
+  function automatic int find_field(string r, string f);
+    foreach (fields[i]) begin
+      if (fields[i].reg_name == r && fields[i].field == f) return i;
+    end
+    $fatal(1, "tb_regs: no field %s.%s", r, f);
+    return -1;
+  endfunction
+
+  function automatic int addr_of(string r, int p = 0, int k = 0);
+    foreach (fields[i]) begin
+      if (fields[i].reg_name == r)
+        return fields[i].offset + fields[i].pstride * p + fields[i].istride * k;
+    end
+    $fatal(1, "tb_regs: no register %s", r);
+    return -1;
+  endfunction
+
+  function automatic longint get_field(bit [31:0] w, int fi);
+    return longint'((w & field_mask(fi)) >> fields[fi].lsb);
+  endfunction
+
+  function automatic bit [31:0] set_field(bit [31:0] w, int fi, longint v);
+    return (w & ~field_mask(fi)) | (32'(v << fields[fi].lsb) & field_mask(fi));
+  endfunction
+
+  function automatic bit [31:0] put(bit [31:0] w, string r, string f, longint v);
+    return set_field(w, find_field(r, f), v);
+  endfunction
+
+  //--------------------------------------------------------------------------
+  // Reference model
+  //--------------------------------------------------------------------------
+
+  typedef struct {
+    bit [15:0] seq;
+    bit [7:0]  domain;
+    bit [3:0]  msg;
+    bit        coarse;
+    bit [47:0] sec;
+    bit [29:0] ns;
+    bit [15:0] frac;
+  } rec_t;
+
+  bit              [ 31:0] m_sh            [int];
+  bit              [ 31:0] m_act           [int];
+  bit                      m_pending;
+  bit                      m_step;
+  bit                      m_refused;
+  bit                      m_applied;
+  bit              [  7:0] m_field;
+  bit              [ 31:0] m_gen;
+  bit                      m_applied_pulse;
+  bit                      m_step_pulse;
+  bit              [ 47:0] m_snap_sec;
+  bit              [ 29:0] m_snap_ns;
+  bit              [ 31:0] m_snap_frac;
+  longint unsigned         m_cnt           [            P] [16];
+  longint unsigned         m_xcnt          [EXCH_COUNTERS];
+  rec_t                    rxq             [            P] [ $];
+  rec_t                    txq             [            P] [ $];
+
+  // FIFO heads as the device sees them in the current cycle
+  rec_t                    rx_head_seen    [            P];
+  rec_t                    tx_head_seen    [            P];
+  int                      rx_level_seen   [            P];
+  int                      tx_level_seen   [            P];
+
+  // Setup-phase expectations for the following access phase
+  bit              [ 31:0] exp_rdata;
+  bit              [P-1:0] exp_rx_pop;
+  bit              [P-1:0] exp_tx_pop;
+
+  // Expected active outputs, rebuilt whenever the active bank changes
+  logic            [255:0] exp_cfg         [string];
+
+  int                      cycle;
+  int                      model_errors;
+  int                      commits_applied;
+  int                      commits_refused;
+  int                      pops_seen;
+  int                      steps_seen;
+
+  // Traffic switches
+  bit                      fifo_traffic;
+  bit                      cnt_traffic;
+  bit                      sts_traffic;
+  bit                      hold_fifos;
+
+  // Single counter pulses, one every other cycle
+  int                      pulse_left;
+  int                      pulse_port;
+  int                      pulse_index;
+  bit                      pulse_phase;
+
+  function automatic longint act_field(string r, string f, int p = 0);
+    int fi = find_field(r, f);
+    return get_field(m_act[fields[fi].offset+fields[fi].pstride*p], fi);
+  endfunction
+
+  function automatic void build_exp_cfg();
+    logic [255:0] rx;
+    logic [255:0] tx;
+    logic [255:0] asym;
+    exp_cfg["servo_en"] = 256'(act_field("CTRL", "SERVO_EN"));
+    exp_cfg["time_en"] = 256'(act_field("CTRL", "TIME_EN"));
+    exp_cfg["align_en"] = 256'(act_field("CTRL", "ALIGN_EN"));
+    exp_cfg["ref_port"] = 256'(act_field("REF_PORT", "PORT"));
+    exp_cfg["domain"] = 256'(act_field("DOMAIN", "DOMAIN"));
+    exp_cfg["master_id"] = {
+      176'd0,
+      act_field("MASTER_ID_HI", "CLOCK_ID_HI") [31:0],
+      act_field("MASTER_ID_LO", "CLOCK_ID_LO") [31:0],
+      act_field("MASTER_PORT", "PORT_NUMBER") [15:0]
+    };
+    exp_cfg["own_clock_id"] = {
+      192'd0,
+      act_field("OWN_ID_HI", "CLOCK_ID_HI") [31:0],
+      act_field("OWN_ID_LO", "CLOCK_ID_LO") [31:0]
+    };
+    exp_cfg["fll_gain"] = {
+      233'd0, act_field("FLL_GAIN", "SHIFT") [6:0], act_field("FLL_GAIN", "MANT") [15:0]
+    };
+    exp_cfg["freq_kp"] = {
+      233'd0, act_field("FREQ_KP", "SHIFT") [6:0], act_field("FREQ_KP", "MANT") [15:0]
+    };
+    exp_cfg["freq_ki"] = {
+      233'd0, act_field("FREQ_KI", "SHIFT") [6:0], act_field("FREQ_KI", "MANT") [15:0]
+    };
+    exp_cfg["time_kp"] = {
+      233'd0, act_field("TIME_KP", "SHIFT") [6:0], act_field("TIME_KP", "MANT") [15:0]
+    };
+    exp_cfg["time_ki"] = {
+      233'd0, act_field("TIME_KI", "SHIFT") [6:0], act_field("TIME_KI", "MANT") [15:0]
+    };
+    exp_cfg["align_gain"] = {
+      233'd0, act_field("ALIGN_GAIN", "SHIFT") [6:0], act_field("ALIGN_GAIN", "MANT") [15:0]
+    };
+    exp_cfg["ffw_max"] = 256'(act_field("FFW_MAX", "MAX"));
+    exp_cfg["ffw_dmax"] = 256'(act_field("FFW_DMAX", "DMAX"));
+    exp_cfg["slew_max"] = 256'(act_field("SLEW_MAX", "MAX"));
+    exp_cfg["align_max"] = 256'(act_field("ALIGN_MAX", "MAX"));
+    exp_cfg["trim_max"] = 256'(act_field("TRIM_MAX", "MAX"));
+    exp_cfg["lock_ph_thr"] = 256'(act_field("LOCK_PH_THR", "THR"));
+    exp_cfg["unlock_ph_thr"] = 256'(act_field("UNLOCK_PH_THR", "THR"));
+    exp_cfg["lock_ofs_thr"] = 256'(act_field("LOCK_OFS_THR", "THR"));
+    exp_cfg["unlock_ofs_thr"] = 256'(act_field("UNLOCK_OFS_THR", "THR"));
+    exp_cfg["lock_cnt"] = 256'(act_field("LOCK_CNT", "CNT"));
+    exp_cfg["align_thr"] = 256'(act_field("ALIGN_THR", "THR"));
+    exp_cfg["unalign_thr"] = 256'(act_field("UNALIGN_THR", "THR"));
+    exp_cfg["dly_gate"] = 256'(act_field("DLY_GATE", "GATE"));
+    exp_cfg["ofs_gate"] = 256'(act_field("OFS_GATE", "GATE"));
+    exp_cfg["reseed_cnt"] = 256'(act_field("RESEED_CNT", "CNT"));
+    exp_cfg["dly_filt"] = 256'(act_field("DLY_FILT", "SHIFT"));
+    exp_cfg["exch_timeout"] = 256'(act_field("EXCH_TIMEOUT", "EPOCHS"));
+    exp_cfg["dgl_win"] = 256'(act_field("DGL_WIN", "WIN"));
+    exp_cfg["one_step_en"] = 256'(act_field("TX_CTRL", "ONE_STEP_EN"));
+    exp_cfg["one_step_norec"] = 256'(act_field("TX_CTRL", "ONE_STEP_NOREC"));
+    exp_cfg["pps_width"] = 256'(act_field("PPS_WIDTH", "CYCLES"));
+    exp_cfg["per_en"] = 256'(act_field("PER_CTRL", "ENABLE"));
+    exp_cfg["per_start_sec"] = {
+      208'd0,
+      act_field("PER_START_SEC_HI", "SEC_HI") [15:0],
+      act_field("PER_START_SEC_LO", "SEC_LO") [31:0]
+    };
+    exp_cfg["per_start_ns"] = 256'(act_field("PER_START_NS", "NS"));
+    exp_cfg["per_period"] = 256'(act_field("PER_PERIOD", "NS"));
+    exp_cfg["per_width"] = 256'(act_field("PER_WIDTH", "CYCLES"));
+    exp_cfg["step_sec"] = {
+      208'd0, act_field("STEP_SEC_HI", "SEC_HI") [15:0], act_field("STEP_SEC_LO", "SEC_LO") [31:0]
+    };
+    exp_cfg["step_ns"] = 256'(act_field("STEP_NS", "NS"));
+    exp_cfg["step_frac"] = 256'(act_field("STEP_FRAC", "FRAC"));
+    rx = 0;
+    tx = 0;
+    asym = 0;
+    for (int p = 0; p < P; p++) begin
+      rx[32*p+:32]   = 32'(act_field("RX_LAT", "LAT", p));
+      tx[32*p+:32]   = 32'(act_field("TX_LAT", "LAT", p));
+      asym[32*p+:32] = 32'(act_field("ASYM", "ASYM", p));
+    end
+    exp_cfg["rx_lat"] = rx;
+    exp_cfg["tx_lat"] = tx;
+    exp_cfg["asym"]   = asym;
+  endfunction
+
+  function automatic void model_error(string what);
+    model_errors++;
+    check(1'b0, what);
+  endfunction
+
+  function automatic void check_out(string name, logic [255:0] got);
+    if (got !== exp_cfg[name]) begin
+      model_error($sformatf(
+                  "cfg_%s = %0h, expected %0h (cycle %0d)", name, got, exp_cfg[name], cycle));
+    end
+  endfunction
+
+  function automatic void check_outputs();
+    check_out("servo_en", 256'(cfg_servo_en));
+    check_out("time_en", 256'(cfg_time_en));
+    check_out("align_en", 256'(cfg_align_en));
+    check_out("ref_port", 256'(cfg_ref_port));
+    check_out("domain", 256'(cfg_domain));
+    check_out("master_id", 256'(cfg_master_id));
+    check_out("own_clock_id", 256'(cfg_own_clock_id));
+    check_out("fll_gain", 256'(cfg_fll_gain));
+    check_out("freq_kp", 256'(cfg_freq_kp));
+    check_out("freq_ki", 256'(cfg_freq_ki));
+    check_out("time_kp", 256'(cfg_time_kp));
+    check_out("time_ki", 256'(cfg_time_ki));
+    check_out("align_gain", 256'(cfg_align_gain));
+    check_out("ffw_max", 256'(cfg_ffw_max));
+    check_out("ffw_dmax", 256'(cfg_ffw_dmax));
+    check_out("slew_max", 256'(cfg_slew_max));
+    check_out("align_max", 256'(cfg_align_max));
+    check_out("trim_max", 256'(cfg_trim_max));
+    check_out("lock_ph_thr", 256'(cfg_lock_ph_thr));
+    check_out("unlock_ph_thr", 256'(cfg_unlock_ph_thr));
+    check_out("lock_ofs_thr", 256'(cfg_lock_ofs_thr));
+    check_out("unlock_ofs_thr", 256'(cfg_unlock_ofs_thr));
+    check_out("lock_cnt", 256'(cfg_lock_cnt));
+    check_out("align_thr", 256'(cfg_align_thr));
+    check_out("unalign_thr", 256'(cfg_unalign_thr));
+    check_out("dly_gate", 256'(cfg_dly_gate));
+    check_out("ofs_gate", 256'(cfg_ofs_gate));
+    check_out("reseed_cnt", 256'(cfg_reseed_cnt));
+    check_out("dly_filt", 256'(cfg_dly_filt));
+    check_out("exch_timeout", 256'(cfg_exch_timeout));
+    check_out("dgl_win", 256'(cfg_dgl_win));
+    check_out("one_step_en", 256'(cfg_one_step_en));
+    check_out("one_step_norec", 256'(cfg_one_step_norec));
+    check_out("pps_width", 256'(cfg_pps_width));
+    check_out("per_en", 256'(cfg_per_en));
+    check_out("per_start_sec", 256'(cfg_per_start_sec));
+    check_out("per_start_ns", 256'(cfg_per_start_ns));
+    check_out("per_period", 256'(cfg_per_period));
+    check_out("per_width", 256'(cfg_per_width));
+    check_out("rx_lat", 256'(cfg_rx_lat));
+    check_out("tx_lat", 256'(cfg_tx_lat));
+    check_out("asym", 256'(cfg_asym));
+    if (cfg_gen !== m_gen[7:0])
+      model_error($sformatf("cfg_gen = %0d, expected %0d", cfg_gen, m_gen[7:0]));
+    if (commit_applied !== m_applied_pulse)
+      model_error($sformatf("commit_applied = %b", commit_applied));
+    if (step_valid !== m_step_pulse) model_error($sformatf("step_valid = %b", step_valid));
+    if (step_valid) begin
+      check_out("step_sec", 256'(step_sec));
+      check_out("step_ns", 256'(step_ns));
+      check_out("step_frac", 256'(step_frac));
+    end
+    if (irq !== 1'b0) model_error("irq is not low");
+  endfunction
+
+  // Host record words as given in the interface
+  function automatic bit [31:0] record_word(rec_t r, int w, bit rx);
+    case (w)
+      0: return {r.seq, r.domain, r.msg, 1'b1, rx ? r.coarse : 1'b0, 2'b00};
+      1: return {r.frac, r.sec[47:32]};
+      2: return r.sec[31:0];
+      default: return {2'b00, r.ns};
+    endcase
+  endfunction
+
+  function automatic logic [`MTO_HREC_W-1:0] pack_record(rec_t r);
+    logic [`MTO_HREC_W-1:0] d;
+    d                     = '0;
+    d[`MTO_HREC_SEQ_ID]   = r.seq;
+    d[`MTO_HREC_DOMAIN]   = r.domain;
+    d[`MTO_HREC_MSG_TYPE] = r.msg;
+    d[`MTO_HREC_COARSE]   = r.coarse;
+    d[`MTO_TS_SEC]        = r.sec;
+    d[`MTO_TS_NS]         = r.ns;
+    d[`MTO_TS_FRAC]       = r.frac;
+    return d;
+  endfunction
+
+  function automatic rec_t random_record();
+    rec_t r;
+    r.seq    = 16'($urandom);
+    r.domain = 8'($urandom);
+    r.msg    = 4'($urandom);
+    r.coarse = 1'($urandom);
+    r.sec    = {16'($urandom), 32'($urandom)};
+    r.ns     = 30'($urandom_range(0, 999999999));
+    r.frac   = 16'($urandom);
+    return r;
+  endfunction
+
+  // Expected read data of an address in the current cycle
+  function automatic bit [31:0] expected_read(int a);
+    reg_t        r;
+    bit   [31:0] w;
+    if (!regs.exists(a)) return 0;
+    r = regs[a];
+    w = 0;
+    if (r.access == "SH") return m_sh[a];
+    if (r.access == "WO") return 0;
+    case (r.name)
+      "ID", "PARAMS": w = r.reset;
+      "COMMIT_STS": begin
+        w = put(w, "COMMIT_STS", "PENDING", m_pending);
+        w = put(w, "COMMIT_STS", "REFUSED", m_refused);
+        w = put(w, "COMMIT_STS", "APPLIED", m_applied);
+        w = put(w, "COMMIT_STS", "FIELD", m_field);
+      end
+      "GEN": w = m_gen;
+      "SNAP_SEC_HI": w = put(w, "SNAP_SEC_HI", "SEC_HI", m_snap_sec[47:32]);
+      "SNAP_SEC_LO": w = m_snap_sec[31:0];
+      "SNAP_NS": w = put(w, "SNAP_NS", "NS", m_snap_ns);
+      "SNAP_FRAC": w = m_snap_frac;
+      "SERVO_STS": begin
+        w = put(w, "SERVO_STS", "STATE", sts_servo_state);
+        w = put(w, "SERVO_STS", "LOCKED", sts_locked);
+        w = put(w, "SERVO_STS", "ALIGNED", sts_aligned);
+        w = put(w, "SERVO_STS", "OFS_BIG", sts_ofs_big);
+        w = put(w, "SERVO_STS", "REF_OK", sts_ref_ok);
+      end
+      "FFW_HI": w = put(w, "FFW_HI", "FFW_HI", sts_ffw[39:32]);
+      "FFW_LO": w = sts_ffw[31:0];
+      "TRIM_HI": w = put(w, "TRIM_HI", "TRIM_HI", sts_trim[39:32]);
+      "TRIM_LO": w = sts_trim[31:0];
+      "OFFSET_HI": w = sts_ofs[63:32];
+      "OFFSET_LO": w = sts_ofs[31:0];
+      "MPD": w = sts_mpd;
+      "PHASE_ERR": w = sts_phase_err;
+      "RESIDUE": w = sts_residue;
+      "BIG_OFS_SEC": w = sts_big_sec;
+      "BIG_OFS_NS": w = sts_big_ns;
+      "PORT_STS": begin
+        w = put(w, "PORT_STS", "LINK", sts_link[r.port]);
+        w = put(w, "PORT_STS", "PHASE_OK", sts_ph_ok[r.port]);
+        w = put(w, "PORT_STS", "IN_RANGE", sts_in_range[r.port]);
+        w = put(w, "PORT_STS", "STOPPED", sts_stopped[r.port]);
+      end
+      "FDET": w = sts_fdet[32*r.port+:32];
+      "CNT": w = r.index < PORT_COUNTERS ? 32'(m_cnt[r.port][r.index]) : 32'd0;
+      "XCNT": w = 32'(m_xcnt[r.index]);
+      "RXREC":
+      w = rx_level_seen[r.port] != 0 ? record_word(rx_head_seen[r.port], r.index, 1'b1) : 32'd0;
+      "TXREC":
+      w = tx_level_seen[r.port] != 0 ? record_word(tx_head_seen[r.port], r.index, 1'b0) : 32'd0;
+      "RXLVL": w = put(w, "RXLVL", "LEVEL", rx_level_seen[r.port]);
+      "TXLVL": w = put(w, "TXLVL", "LEVEL", tx_level_seen[r.port]);
+      default: $fatal(1, "tb_regs: no read model for %s", r.name);
+    endcase
+    return w;
+  endfunction
+
+  // First out-of-range shadow register, or -1
+  function automatic int first_range_failure();
+    foreach (m_sh[a]) begin
+      foreach (reg_fields[a][j]) begin
+        int     fi = reg_fields[a][j];
+        longint v;
+        if (!fields[fi].ranged) continue;
+        v = get_field(m_sh[a], fi);
+        if (fields[fi].low < 0 && v[fields[fi].msb-fields[fi].lsb]) begin
+          v = v - (longint'(1) << (fields[fi].msb - fields[fi].lsb + 1));
+        end
+        if (v < fields[fi].low || v > fields[fi].high) return a;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic bit [31:0] merge(bit [31:0] old, bit [31:0] data, bit [3:0] strobe,
+                                      bit [31:0] mask);
+    bit [31:0] bytes;
+    bytes = {{8{strobe[3]}}, {8{strobe[2]}}, {8{strobe[1]}}, {8{strobe[0]}}};
+    return ((old & ~bytes) | (data & bytes)) & mask;
+  endfunction
+
+  function automatic void model_reset();
+    foreach (regs[a]) begin
+      if (regs[a].access == "SH") begin
+        m_sh[a]  = regs[a].reset;
+        m_act[a] = regs[a].reset;
+      end
+    end
+    m_pending       = 0;
+    m_step          = 0;
+    m_refused       = 0;
+    m_applied       = 0;
+    m_field         = 0;
+    m_gen           = 0;
+    m_applied_pulse = 0;
+    m_step_pulse    = 0;
+    m_snap_sec      = 0;
+    m_snap_ns       = 0;
+    m_snap_frac     = 0;
+    exp_rx_pop      = 0;
+    exp_tx_pop      = 0;
+    for (int p = 0; p < P; p++) begin
+      for (int k = 0; k < 16; k++) m_cnt[p][k] = 0;
+    end
+    for (int k = 0; k < EXCH_COUNTERS; k++) m_xcnt[k] = 0;
+    build_exp_cfg();
+  endfunction
+
+  // Access phase of the transfer ending at this edge
+  function automatic void model_access();
+    int a = int'(paddr);
+    bit err = 0;
+    bit hit = regs.exists(a);
+    if (!hit) begin
+      err = 1;
+    end else if (pwrite) begin
+      case (regs[a].access)
+        "RO": err = 1;
+        "SH": begin
+          if (m_pending) err = 1;
+          else m_sh[a] = merge(m_sh[a], pwdata, pstrb, regs[a].mask);
+        end
+        default: begin
+          if (regs[a].name == "COMMIT" && pstrb[0] && pwdata[0]) begin
+            if (m_pending) begin
+              err = 1;
+            end else begin
+              int bad = first_range_failure();
+              m_refused = bad >= 0;
+              if (bad >= 0) commits_refused++;
+              m_applied = 0;
+              m_pending = bad < 0;
+              m_field   = bad >= 0 ? 8'(bad >> 2) : 8'd0;
+              m_step    = pwdata[1];
+            end
+          end
+          if (regs[a].name == "SNAP" && pstrb[0] && pwdata[0]) begin
+            m_snap_sec  = tod_sec;
+            m_snap_ns   = tod_ns;
+            m_snap_frac = tod_frac;
+          end
+        end
+      endcase
+    end
+    if (pslverr !== err)
+      model_error($sformatf("pslverr = %b at %03h (write %b)", pslverr, a, pwrite));
+    if (!pwrite && prdata !== exp_rdata) begin
+      model_error($sformatf("read %03h = %08h, expected %08h", a, prdata, exp_rdata));
+    end
+    if (pready !== 1'b1) model_error("pready low in the access phase");
+  endfunction
+
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > WATCHDOG) $fatal(1, "tb_regs: watchdog expired at cycle %0d", cycle);
+    if (rst) begin
+      if (pready !== 1'b0) model_error("pready high during reset");
+      model_reset();
+    end else begin
+      bit access;
+      bit apply;
+      access = psel && penable;
+
+      // Compare the outputs of the cycle that ends here
+      check_outputs();
+      if (rx_fifo_pop !== (access ? exp_rx_pop : '0) || tx_fifo_pop !== (access ? exp_tx_pop : '0)) begin
+        model_error($sformatf(
+                    "pop rx %b tx %b, expected rx %b tx %b",
+                    rx_fifo_pop,
+                    tx_fifo_pop,
+                    exp_rx_pop,
+                    exp_tx_pop
+                    ));
+      end
+
+      // Sample the setup phase
+      if (psel && !penable) begin
+        int a;
+        a          = int'(paddr);
+        exp_rdata  = pwrite ? 32'd0 : expected_read(a);
+        exp_rx_pop = 0;
+        exp_tx_pop = 0;
+        if (!pwrite && regs.exists(a) && regs[a].index == 3) begin
+          if (regs[a].name == "RXREC" && rx_level_seen[regs[a].port] != 0)
+            exp_rx_pop[regs[a].port] = 1'b1;
+          if (regs[a].name == "TXREC" && tx_level_seen[regs[a].port] != 0)
+            exp_tx_pop[regs[a].port] = 1'b1;
+        end
+      end
+
+      // Epoch and access effects
+      apply           = epoch && m_pending;
+      m_applied_pulse = apply;
+      m_step_pulse    = apply && m_step;
+      if (access) model_access();
+      if (apply) begin
+        foreach (m_sh[a]) m_act[a] = m_sh[a];
+        m_gen++;
+        m_pending = 0;
+        m_applied = 1;
+        commits_applied++;
+        build_exp_cfg();
+      end
+      if (m_step_pulse) steps_seen++;
+
+      // Counters
+      for (int p = 0; p < P; p++) begin
+        for (int k = 0; k < PORT_COUNTERS; k++) begin
+          if (cnt_inc_port[16*p+k] && m_cnt[p][k] != 64'hFFFF_FFFF) m_cnt[p][k]++;
+        end
+      end
+      for (int k = 0; k < EXCH_COUNTERS; k++) begin
+        if (cnt_inc_exch[k] && m_xcnt[k] != 64'hFFFF_FFFF) m_xcnt[k]++;
+      end
+
+      // Record FIFOs
+      for (int p = 0; p < P; p++) begin
+        if (rx_fifo_pop[p] || tx_fifo_pop[p]) pops_seen++;
+        if (rx_fifo_pop[p] && rxq[p].size() != 0) void'(rxq[p].pop_front());
+        if (tx_fifo_pop[p] && txq[p].size() != 0) void'(txq[p].pop_front());
+        if (fifo_traffic && !hold_fifos && $urandom_range(
+                0, 15
+            ) == 0 && rxq[p].size() < TS_FIFO_DEPTH) begin
+          rxq[p].push_back(random_record());
+        end
+        if (fifo_traffic && !hold_fifos && $urandom_range(
+                0, 15
+            ) == 0 && txq[p].size() < TS_FIFO_DEPTH) begin
+          txq[p].push_back(random_record());
+        end
+      end
+    end
+
+    drive_inputs();
+  end
+
+  // Present the FIFO heads and the traffic for the next cycle
+  task automatic drive_inputs();
+    for (int p = 0; p < P; p++) begin
+      rx_fifo_data[`MTO_HREC_W*p+:`MTO_HREC_W] <= rxq[p].size() != 0 ? pack_record(rxq[p][0]) : '0;
+      tx_fifo_data[`MTO_HREC_W*p+:`MTO_HREC_W] <= txq[p].size() != 0 ? pack_record(txq[p][0]) : '0;
+      rx_fifo_level[7*p+:7]                    <= 7'(rxq[p].size());
+      tx_fifo_level[7*p+:7]                    <= 7'(txq[p].size());
+      rx_level_seen[p]                         <= rxq[p].size();
+      tx_level_seen[p]                         <= txq[p].size();
+      if (rxq[p].size() != 0) rx_head_seen[p] <= rxq[p][0];
+      if (txq[p].size() != 0) tx_head_seen[p] <= txq[p][0];
+    end
+    tod_sec  <= {16'($urandom), 32'($urandom)};
+    tod_ns   <= 30'($urandom_range(0, 999999999));
+    tod_frac <= $urandom;
+    if (cnt_traffic) begin
+      for (int p = 0; p < P; p++) cnt_inc_port[16*p+:16] <= 16'($urandom & $urandom);
+      cnt_inc_exch <= 8'($urandom & $urandom);
+    end else begin
+      cnt_inc_port <= '0;
+      cnt_inc_exch <= '0;
+      if (pulse_left > 0) begin
+        if (!pulse_phase) begin
+          cnt_inc_port[16*pulse_port+pulse_index] <= 1'b1;
+          pulse_left--;
+        end
+        pulse_phase = !pulse_phase;
+      end
+    end
+    if (sts_traffic && $urandom_range(0, 7) == 0) begin
+      sts_servo_state <= 3'($urandom);
+      sts_locked      <= 1'($urandom);
+      sts_aligned     <= 1'($urandom);
+      sts_ref_ok      <= 1'($urandom);
+      sts_ffw         <= {8'($urandom), 32'($urandom)};
+      sts_trim        <= {8'($urandom), 32'($urandom)};
+      sts_phase_err   <= $urandom;
+      sts_residue     <= $urandom;
+      sts_ofs         <= {32'($urandom), 32'($urandom)};
+      sts_mpd         <= $urandom;
+      sts_ofs_big     <= 1'($urandom);
+      sts_big_sec     <= $urandom;
+      sts_big_ns      <= $urandom;
+      sts_link        <= P'($urandom);
+      sts_ph_ok       <= P'($urandom);
+      sts_in_range    <= P'($urandom);
+      sts_stopped     <= P'($urandom);
+      for (int p = 0; p < P; p++) sts_fdet[32*p+:32] <= $urandom;
+    end
+  endtask
+
+  //--------------------------------------------------------------------------
+  // APB4 requester
+  //--------------------------------------------------------------------------
+
+  // Bus signals change on the falling edge. A transfer that starts in the
+  // time step where the previous one ended follows it without an idle cycle.
+  bit  epoch_in_access;
+  time apb_end;
+
+  task automatic apb(bit write, int a, bit [31:0] data, bit [3:0] strobe, output bit [31:0] rdata,
+                     output bit err);
+    int gap = $urandom_range(0, 3);
+    if (gap == 0 && $time != apb_end) gap = 1;
+    repeat (gap) @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = 12'(a);
+    pwdata  = write ? data : $urandom;
+    pstrb   = write ? strobe : 4'b0000;
+    @(negedge clk);
+    penable = 1'b1;
+    if (epoch_in_access) epoch = 1'b1;
+    @(posedge clk);
+    rdata = prdata;
+    err   = pslverr;
+    @(negedge clk);
+    if (epoch_in_access) epoch = 1'b0;
+    psel    = 1'b0;
+    penable = 1'b0;
+    apb_end = $time;
+  endtask
+
+  task automatic apb_read(int a, output bit [31:0] rdata, output bit err);
+    apb(1'b0, a, 32'd0, 4'b0000, rdata, err);
+  endtask
+
+  task automatic apb_write(int a, bit [31:0] data, output bit err, input bit [3:0] strobe = 4'hF);
+    bit [31:0] unused;
+    apb(1'b1, a, data, strobe, unused, err);
+  endtask
+
+  task automatic read_expect(int a, bit [31:0] expect_data, string what);
+    bit [31:0] d;
+    bit        e;
+    apb_read(a, d, e);
+    check(!e && d == expect_data, $sformatf(
+          "%s: read %03h = %08h err %b, expected %08h", what, a, d, e, expect_data));
+  endtask
+
+  task automatic write_expect(int a, bit [31:0] data, bit expect_err, string what);
+    bit e;
+    apb_write(a, data, e);
+    check(e == expect_err, $sformatf(
+          "%s: write %03h pslverr %b, expected %b", what, a, e, expect_err));
+  endtask
+
+  task automatic pulse_epoch();
+    @(negedge clk);
+    epoch = 1'b1;
+    @(negedge clk);
+    epoch = 1'b0;
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Helpers for directed tests
+  //--------------------------------------------------------------------------
+
+  int sh_addrs[$];
+  int ranged_fields[$];
+  int ranged_addrs[$];
+
+  function automatic longint random_in_range(int fi);
+    int     w = fields[fi].msb - fields[fi].lsb + 1;
+    longint lo;
+    longint hi;
+    longint v;
+    if (!fields[fi].ranged) return longint'({$urandom, $urandom}) & ((longint'(1) << w) - 1);
+    lo = fields[fi].low;
+    hi = fields[fi].high;
+    case ($urandom_range(
+        0, 3
+    ))
+      0: v = lo;
+      1: v = hi;
+      default: v = lo + longint'({$urandom, $urandom} % longint'(hi - lo + 1));
+    endcase
+    return v & ((longint'(1) << w) - 1);
+  endfunction
+
+  function automatic bit [31:0] random_valid_word(int a);
+    bit [31:0] w = 0;
+    foreach (reg_fields[a][j])
+    w = set_field(w, reg_fields[a][j], random_in_range(reg_fields[a][j]));
+    return w;
+  endfunction
+
+  // Whether a ranged field can hold a value outside its range at all
+  function automatic bit has_bad_value(int fi);
+    int w = fields[fi].msb - fields[fi].lsb + 1;
+    if (fields[fi].low < 0)
+      return fields[fi].low > -(longint'(1) << (w - 1)) ||
+                                   fields[fi].high < (longint'(1) << (w - 1)) - 1;
+    return fields[fi].low > 0 || fields[fi].high < (longint'(1) << w) - 1;
+  endfunction
+
+  // An out-of-range value for a ranged field, below or above the range
+  function automatic longint random_bad(int fi);
+    int     w = fields[fi].msb - fields[fi].lsb + 1;
+    bit     signed_ = fields[fi].low < 0;
+    longint type_lo = signed_ ? -(longint'(1) << (w - 1)) : 0;
+    longint type_hi = signed_ ? (longint'(1) << (w - 1)) - 1 : (longint'(1) << w) - 1;
+    bit     can_lo = fields[fi].low > type_lo;
+    bit     can_hi = fields[fi].high < type_hi;
+    longint v;
+    if (can_lo && (!can_hi || $urandom_range(0, 1) == 0)) begin
+      v = type_lo + longint'($urandom % longint'(fields[fi].low - type_lo));
+    end else begin
+      v = fields[fi].high + 1 + longint'($urandom % longint'(type_hi - fields[fi].high));
+    end
+    return v & ((longint'(1) << w) - 1);
+  endfunction
+
+  task automatic wait_idle(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic load_valid_shadow();
+    bit e;
+    foreach (sh_addrs[i]) begin
+      apb_write(sh_addrs[i], random_valid_word(sh_addrs[i]), e);
+      check(!e, $sformatf("shadow write %03h accepted", sh_addrs[i]));
+    end
+  endtask
+
+  task automatic commit(bit step, output bit err);
+    apb_write(addr_of("COMMIT"), {30'd0, step, 1'b1}, err);
+  endtask
+
+  function automatic bit [31:0] sts_word(bit pending, bit refused, bit applied, bit [7:0] code);
+    bit [31:0] w = 0;
+    w = put(w, "COMMIT_STS", "PENDING", pending);
+    w = put(w, "COMMIT_STS", "REFUSED", refused);
+    w = put(w, "COMMIT_STS", "APPLIED", applied);
+    w = put(w, "COMMIT_STS", "FIELD", code);
+    return w;
+  endfunction
+
+  // Counter presets through the hierarchy, test only
+  event        preset_event;
+  int          preset_port;
+  int          preset_index;
+  logic [31:0] preset_value;
+
+  for (genvar gp = 0; gp < P; gp++) begin : g_preset_port
+    for (genvar gk = 0; gk < PORT_COUNTERS; gk++) begin : g_preset_cnt
+      always @(preset_event) begin
+        if (preset_port == gp && preset_index == gk) begin
+          force dut.u_cnt.g_port[gp].g_cnt[gk].g_used.count_reg = preset_value;
+          release dut.u_cnt.g_port[gp].g_cnt[gk].g_used.count_reg;
+        end
+      end
+    end
+  end
+
+  for (genvar gk = 0; gk < EXCH_COUNTERS; gk++) begin : g_preset_exch
+    always @(preset_event) begin
+      if (preset_port < 0 && preset_index == gk) begin
+        force dut.u_cnt.g_exch[gk].count_reg = preset_value;
+        release dut.u_cnt.g_exch[gk].count_reg;
+      end
+    end
+  end
+
+  task automatic preset_counter(int p, int k, bit [31:0] value);
+    @(negedge clk);
+    preset_port  = p;
+    preset_index = k;
+    preset_value = value;
+    ->preset_event;
+    if (p < 0) m_xcnt[k] = value;
+    else m_cnt[p][k] = value;
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Tests
+  //--------------------------------------------------------------------------
+
+  task automatic test_reset();
+    $display("tb_regs: reset values");
+    foreach (regs[a]) begin
+      read_expect(a, regs[a].access == "WO" ? 32'd0 : regs[a].reset, $sformatf(
+                  "reset %s", regs[a].name));
+    end
+    check(cfg_ref_port == 0 && cfg_dgl_win == 16 && cfg_pps_width == 24'h030000 && cfg_gen == 0,
+          "active outputs hold the reset values");
+  endtask
+
+  task automatic test_map();
+    bit [31:0] d;
+    bit        e;
+    $display("tb_regs: address map, read-only and write-only registers");
+    for (int a = 0; a < 4096; a += 4) begin
+      apb_read(a, d, e);
+      check(e == !regs.exists(a), $sformatf("read %03h pslverr %b", a, e));
+      if (!regs.exists(a)) check(d == 0, $sformatf("read %03h outside the map returns zero", a));
+    end
+    for (int i = 0; i < 64; i++) begin
+      int a = 4 * $urandom_range(0, 1023) + $urandom_range(1, 3);
+      apb_read(a, d, e);
+      check(e, $sformatf("misaligned read %03h refused", a));
+    end
+    foreach (regs[a]) begin
+      if (regs[a].access == "RO")
+        write_expect(a, $urandom, 1'b1, $sformatf("write to %s", regs[a].name));
+      if (regs[a].access == "WO") read_expect(a, 32'd0, $sformatf("read of %s", regs[a].name));
+    end
+    for (int i = 0; i < 200; i++) begin
+      int a = 4 * $urandom_range(0, 1023);
+      if (!regs.exists(a)) write_expect(a, $urandom, 1'b1, "write outside the map");
+    end
+    foreach (sh_addrs[i])
+      read_expect(sh_addrs[i], m_sh[sh_addrs[i]], "shadow after refused writes");
+    read_expect(addr_of("GEN"), 32'd0, "GEN after refused writes");
+  endtask
+
+  task automatic test_shadow_rw();
+    bit e;
+    $display("tb_regs: shadow write and read-back with byte strobes");
+    foreach (sh_addrs[i]) begin
+      int        a = sh_addrs[i];
+      bit [31:0] expected = m_sh[a];
+      for (int n = 0; n < 4; n++) begin
+        bit [31:0] data = $urandom;
+        bit [ 3:0] strobe = n == 0 ? 4'hF : 4'($urandom);
+        apb_write(a, data, e, strobe);
+        check(!e, $sformatf("shadow write %03h", a));
+        expected = merge(expected, data, strobe, regs[a].mask);
+        read_expect(a, expected, $sformatf("read-back %s", regs[a].name));
+      end
+    end
+    check(cfg_gen == 0, "shadow writes leave the active bank alone");
+  endtask
+
+  task automatic test_commit();
+    bit [31:0] gen;
+    bit [31:0] domain;
+    bit        e;
+    int        ctrl = addr_of("COMMIT_STS");
+    $display("tb_regs: commit applied at the epoch");
+    for (int n = 0; n < 4; n++) begin
+      load_valid_shadow();
+      domain = m_sh[addr_of("DOMAIN")];
+      gen    = m_gen;
+      wait_idle($urandom_range(0, 20));
+      commit(1'b0, e);
+      check(!e, "commit request accepted");
+      read_expect(ctrl, sts_word(1, 0, 0, 0), "pending after the request");
+      wait_idle($urandom_range(1, 50));
+      check(cfg_gen == gen[7:0] && m_pending, "no change before the epoch");
+      @(negedge clk);
+      epoch = 1'b1;
+      @(posedge clk);
+      check(commit_applied == 1'b0 && cfg_gen == gen[7:0], "old bank during the epoch cycle");
+      @(negedge clk);
+      epoch = 1'b0;
+      @(posedge clk);
+      check(commit_applied == 1'b1 && cfg_gen == 8'(gen + 1) && cfg_domain == domain[7:0],
+            "new bank and pulse in the cycle after the epoch");
+      @(posedge clk);
+      check(commit_applied == 1'b0, "commit_applied lasts one cycle");
+      read_expect(ctrl, sts_word(0, 0, 1, 0), "applied after the epoch");
+      read_expect(addr_of("GEN"), gen + 1, "GEN increments");
+      pulse_epoch();
+      read_expect(addr_of("GEN"), gen + 1, "GEN holds without a commit");
+    end
+  endtask
+
+  task automatic test_range();
+    bit e;
+    int ctrl = addr_of("COMMIT_STS");
+    $display("tb_regs: range refusals");
+    foreach (ranged_fields[i]) begin
+      int        fi = ranged_fields[i];
+      int        a = ranged_addrs[i];
+      bit [31:0] old = m_sh[a];
+      bit [31:0] bad = set_field(old, fi, random_bad(fi));
+      bit [31:0] gen = m_gen;
+      apb_write(a, bad, e);
+      check(!e, "out-of-range shadow write is accepted");
+      commit($urandom_range(0, 1), e);
+      check(!e, "refused commit gives no PSLVERR");
+      read_expect(ctrl, sts_word(0, 1, 0, 8'(a >> 2)), $sformatf(
+                  "refusal code for %s.%s", regs[a].name, fields[fi].field));
+      pulse_epoch();
+      wait_idle(2);
+      read_expect(addr_of("GEN"), gen, "GEN unchanged by a refused commit");
+      read_expect(a, bad, "shadow unchanged by a refused commit");
+      apb_write(a, old, e);
+    end
+
+    // Two failures report the lower address
+    begin
+      int        last = ranged_fields.size() - 1;
+      int        lo = ranged_addrs[0];
+      int        hi = ranged_addrs[last];
+      bit [31:0] old_lo = m_sh[lo];
+      bit [31:0] old_hi = m_sh[hi];
+      apb_write(hi, set_field(old_hi, ranged_fields[last], random_bad(ranged_fields[last])), e);
+      apb_write(lo, set_field(old_lo, ranged_fields[0], random_bad(ranged_fields[0])), e);
+      commit(1'b0, e);
+      read_expect(ctrl, sts_word(0, 1, 0, 8'(lo >> 2)), "lowest failing register is reported");
+      apb_write(lo, old_lo, e);
+      apb_write(hi, old_hi, e);
+      commit(1'b0, e);
+      read_expect(ctrl, sts_word(1, 0, 0, 0), "next commit clears the refusal");
+      pulse_epoch();
+    end
+  endtask
+
+  task automatic test_epoch_collision();
+    bit [31:0] gen;
+    bit        e;
+    int        ctrl = addr_of("COMMIT_STS");
+    $display("tb_regs: commit request in an epoch cycle, writes while pending");
+    for (int n = 0; n < 4; n++) begin
+      load_valid_shadow();
+      gen             = m_gen;
+      epoch_in_access = 1'b1;
+      commit(1'b0, e);
+      epoch_in_access = 1'b0;
+      check(!e, "commit in the epoch cycle accepted");
+      wait_idle(2);
+      check(cfg_gen == gen[7:0], "not applied at the epoch of the request");
+      read_expect(ctrl, sts_word(1, 0, 0, 0), "still pending after that epoch");
+
+      // Shadow write and second request while pending
+      begin
+        int        a = sh_addrs[$urandom_range(0, sh_addrs.size()-1)];
+        bit [31:0] old = m_sh[a];
+        write_expect(a, ~old, 1'b1, "shadow write while pending");
+        read_expect(a, old, "shadow unchanged while pending");
+        commit(1'b0, e);
+        check(e, "commit request while pending");
+        write_expect(addr_of("COMMIT"), 32'd0, 1'b0,
+                     "COMMIT write without a request while pending");
+      end
+      pulse_epoch();
+      wait_idle(1);
+      check(cfg_gen == 8'(gen + 1), "applied at the next epoch");
+    end
+  endtask
+
+  task automatic test_step();
+    bit e;
+    int steps;
+    $display("tb_regs: time step with the commit");
+    for (int n = 0; n < 6; n++) begin
+      bit step = n % 2 == 0;
+      load_valid_shadow();
+      steps = steps_seen;
+      commit(step, e);
+      wait_idle($urandom_range(0, 10));
+      fork
+        pulse_epoch();
+        begin
+          repeat (4) begin
+            @(posedge clk);
+            if (step_valid) begin
+              check(commit_applied, "step_valid with commit_applied");
+              check(step_sec == {m_sh[addr_of("STEP_SEC_HI")][15:0], m_sh[addr_of("STEP_SEC_LO"
+                    )]} && step_ns == m_sh[addr_of("STEP_NS")][29:0] && step_frac == m_sh[addr_of(
+                    "STEP_FRAC")][15:0], "staged step amount");
+            end
+          end
+        end
+      join
+      check(steps_seen - steps == int'(step), $sformatf(
+            "step pulses %0d for COMMIT.step %b", steps_seen - steps, step));
+    end
+  endtask
+
+  task automatic test_counters();
+    $display("tb_regs: counters");
+    cnt_traffic = 1;
+    wait_idle(2000);
+    cnt_traffic = 0;
+    wait_idle(2);
+    for (int p = 0; p < P; p++) begin
+      for (int k = 0; k < 16; k++)
+      read_expect(addr_of("CNT", p, k), 32'(m_cnt[p][k]), "counter value");
+    end
+    for (int k = 0; k < EXCH_COUNTERS; k++)
+      read_expect(addr_of("XCNT", 0, k), 32'(m_xcnt[k]), "exchange counter");
+
+    // Exact pulse count on one counter
+    begin
+      int p = $urandom_range(0, P - 1);
+      int k = $urandom_range(0, PORT_COUNTERS - 1);
+      bit [31:0] start_value = 32'(m_cnt[p][k]);
+      @(negedge clk);
+      pulse_port  = p;
+      pulse_index = k;
+      pulse_phase = 0;
+      pulse_left  = 37;
+      wait (pulse_left == 0);
+      wait_idle(3);
+      read_expect(addr_of("CNT", p, k), start_value + 37, "37 pulses counted");
+    end
+
+    // Saturation
+    for (int p = -1; p < P; p++) begin
+      int count = p < 0 ? EXCH_COUNTERS : PORT_COUNTERS;
+      for (int k = 0; k < count; k++) begin
+        preset_counter(p, k, 32'hFFFF_FFF0);
+      end
+    end
+    cnt_traffic = 1;
+    wait_idle(200);
+    cnt_traffic = 0;
+    wait_idle(2);
+    for (int p = 0; p < P; p++) begin
+      for (int k = 0; k < PORT_COUNTERS; k++)
+      read_expect(addr_of("CNT", p, k), 32'hFFFF_FFFF, "saturated");
+      for (int k = PORT_COUNTERS; k < 16; k++)
+      read_expect(addr_of("CNT", p, k), 32'd0, "unused slot");
+    end
+    for (int k = 0; k < EXCH_COUNTERS; k++)
+      read_expect(addr_of("XCNT", 0, k), 32'hFFFF_FFFF, "saturated");
+  endtask
+
+  task automatic test_records();
+    bit [31:0] d;
+    bit        e;
+    $display("tb_regs: record windows");
+    hold_fifos = 1;
+    @(negedge clk);
+    for (int p = 0; p < P; p++) begin
+      for (int n = 0; n < 3; n++) begin
+        rxq[p].push_back(random_record());
+        txq[p].push_back(random_record());
+      end
+    end
+    wait_idle(2);
+    for (int p = 0; p < P; p++) begin
+      for (int dir = 0; dir < 2; dir++) begin
+        string name = dir == 0 ? "RXREC" : "TXREC";
+        string lvl = dir == 0 ? "RXLVL" : "TXLVL";
+        for (int n = 3; n > 0; n--) begin
+          rec_t r = dir == 0 ? rxq[p][0] : txq[p][0];
+          read_expect(addr_of(lvl, p), 32'(n), "level");
+          for (int w = 0; w < 3; w++) begin
+            read_expect(addr_of(name, p, w), record_word(r, w, dir == 0), $sformatf(
+                        "%s word %0d", name, w));
+            read_expect(addr_of(name, p, w), record_word(r, w, dir == 0), $sformatf(
+                        "%s word %0d again", name, w));
+          end
+          read_expect(addr_of(lvl, p), 32'(n), "no pop on words 0 to 2");
+          write_expect(addr_of(name, p, 3), $urandom, 1'b1, "write to word 3");
+          read_expect(addr_of(lvl, p), 32'(n), "no pop on a write");
+          read_expect(addr_of(name, p, 3), record_word(r, 3, dir == 0), $sformatf("%s word 3", name
+                      ));
+          read_expect(addr_of(lvl, p), 32'(n - 1), "pop on word 3");
+        end
+        read_expect(addr_of(name, p, 0), 32'd0, "empty word 0");
+        read_expect(addr_of(name, p, 3), 32'd0, "empty word 3");
+        read_expect(addr_of(lvl, p), 32'd0, "empty level");
+      end
+    end
+    hold_fifos = 0;
+  endtask
+
+  task automatic test_snapshot();
+    $display("tb_regs: TOD snapshot and status registers");
+    sts_traffic = 1;
+    for (int n = 0; n < 8; n++) begin
+      bit e;
+      apb_write(addr_of("SNAP"), 32'd1, e);
+      check(!e, "capture accepted");
+      read_expect(addr_of("SNAP_SEC_HI"), {16'd0, m_snap_sec[47:32]}, "SNAP_SEC_HI");
+      read_expect(addr_of("SNAP_SEC_LO"), m_snap_sec[31:0], "SNAP_SEC_LO");
+      read_expect(addr_of("SNAP_NS"), {2'd0, m_snap_ns}, "SNAP_NS");
+      read_expect(addr_of("SNAP_FRAC"), m_snap_frac, "SNAP_FRAC");
+      apb_write(addr_of("SNAP"), 32'd1, e, 4'b1110);
+      apb_write(addr_of("SNAP"), 32'd0, e);
+    end
+    sts_traffic = 0;
+  endtask
+
+  // Random traffic against the reference model
+  task automatic test_random(int count);
+    bit [31:0] d;
+    bit        e;
+    int        addrs[$];
+    $display("tb_regs: random traffic, %0d transfers", count);
+    foreach (regs[a]) addrs.push_back(a);
+    fifo_traffic = 1;
+    cnt_traffic  = 1;
+    sts_traffic  = 1;
+    for (int n = 0; n < count; n++) begin
+      int a;
+      case ($urandom_range(
+          0, 9
+      ))
+        0: a = 4 * $urandom_range(0, 1023);
+        1: a = addr_of("COMMIT");
+        2: a = addr_of("COMMIT_STS");
+        default: a = addrs[$urandom_range(0, addrs.size()-1)];
+      endcase
+      if ($urandom_range(0, 7) == 0) begin
+        fork
+          pulse_epoch();
+        join_none
+      end
+      epoch_in_access = $urandom_range(0, 15) == 0;
+      if ($urandom_range(0, 1) == 0) begin
+        apb_read(a, d, e);
+      end else if (regs.exists(a) && regs[a].access == "SH" && $urandom_range(0, 7) != 0) begin
+        apb(1'b1, a, random_valid_word(a), 4'hF, d, e);
+      end else begin
+        apb(1'b1, a, $urandom, 4'($urandom), d, e);
+      end
+      epoch_in_access = 0;
+      if (n % 1000 == 999) begin
+        $display("tb_regs: %0d transfers, %0d commits applied, %0d refused, %0d steps, %0d pops",
+                 n + 1, commits_applied, commits_refused, steps_seen, pops_seen);
+      end
+    end
+    fifo_traffic = 0;
+    cnt_traffic  = 0;
+    sts_traffic  = 0;
+    wait_idle(4);
+  endtask
+
+  task automatic clear_status();
+    sts_servo_state = '0;
+    sts_locked      = 1'b0;
+    sts_aligned     = 1'b0;
+    sts_ref_ok      = 1'b0;
+    sts_ffw         = '0;
+    sts_trim        = '0;
+    sts_phase_err   = '0;
+    sts_residue     = '0;
+    sts_ofs         = '0;
+    sts_mpd         = '0;
+    sts_ofs_big     = 1'b0;
+    sts_big_sec     = '0;
+    sts_big_ns      = '0;
+    sts_link        = '0;
+    sts_ph_ok       = '0;
+    sts_in_range    = '0;
+    sts_stopped     = '0;
+    sts_fdet        = '0;
+    cnt_inc_port    = '0;
+    cnt_inc_exch    = '0;
+  endtask
+
+  task automatic test_core_reset();
+    $display("tb_regs: core reset during operation");
+    hold_fifos = 1;
+    @(negedge clk);
+    clear_status();
+    for (int p = 0; p < P; p++) begin
+      rxq[p].delete();
+      txq[p].delete();
+    end
+    rst = 1'b1;
+    repeat (4) begin
+      @(posedge clk);
+      check(pready == 1'b0, "pready low during reset");
+    end
+    @(negedge clk);
+    rst = 1'b0;
+    hold_fifos = 0;
+    test_reset();
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Sequence
+  //--------------------------------------------------------------------------
+
+  initial begin
+    rst     = 1'b1;
+    psel    = 1'b0;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = '0;
+    pwdata  = '0;
+    pstrb   = '0;
+    epoch   = 1'b0;
+    clear_status();
+
+    exp_load();
+    build_map();
+    foreach (regs[a]) begin
+      if (regs[a].access == "SH") sh_addrs.push_back(a);
+      foreach (reg_fields[a][j]) begin
+        if (fields[reg_fields[a][j]].ranged && has_bad_value(reg_fields[a][j])) begin
+          ranged_fields.push_back(reg_fields[a][j]);
+          ranged_addrs.push_back(a);
+        end
+      end
+    end
+    $display(
+        "tb_regs: %0d fields, %0d addresses, %0d shadow registers, %0d refusable ranged fields",
+        fields.size(), regs.size(), sh_addrs.size(), ranged_fields.size());
+
+    repeat (8) @(posedge clk);
+    rst <= 1'b0;
+    @(posedge clk);
+
+    test_reset();
+    test_map();
+    test_shadow_rw();
+    test_commit();
+    test_range();
+    test_epoch_collision();
+    test_step();
+    test_counters();
+    test_records();
+    test_snapshot();
+    test_random(6000);
+    test_core_reset();
+
+    check(model_errors == 0, $sformatf("reference model agrees on every cycle (%0d cycles)", cycle
+          ));
+    $display("tb_regs: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_regs: failures");
+    $finish;
+  end
+
+endmodule
