@@ -1,0 +1,161 @@
+// DDMTD frequency detector of one port
+
+module mto_ddmtd_fdet #(
+    parameter LOG2N = 14,
+    parameter PER_W = 20
+) (
+    input  wire             clk,
+    input  wire             rst,
+    input  wire             s_valid,
+    input  wire [PER_W-1:0] s_period,
+    input  wire             s_period_ok,
+    input  wire [      2:0] rx_inc,
+    input  wire             stopped,
+    input  wire             window_end,
+    output wire [     31:0] fdet,
+    output wire             fdet_valid,
+    output wire             in_range
+);
+
+  localparam SHIFT = 40 - LOG2N;
+  localparam DIV_W = LOG2N + 7 + SHIFT;
+  localparam STEP_W = $clog2(DIV_W + 1);
+  localparam ACC_W = LOG2N + 6;
+  localparam [ACC_W-1:0] ACC_MAX = {ACC_W{1'b1}};
+  localparam [ACC_W-1:0] FWD_MIN = (1 << (LOG2N + 4)) - 16;
+  localparam BEAT_W = LOG2N + 4;
+  localparam [LOG2N+6:0] MOD2 = {6'd0, {LOG2N{1'b1}}, 1'b0};
+  localparam signed [31:0] RANGE_LO = -(3 << (38 - LOG2N));
+  localparam signed [31:0] RANGE_HI = 1 << (40 - LOG2N);
+
+  // Count RX cycles over 2^(N+4) core cycles to tell on which side of the
+  // helper the port runs
+  reg  [ACC_W-1:0] acc_reg;
+  reg              dirty_reg;
+  reg              side_ok_reg;
+  reg              side_fwd_reg;
+
+  wire [  ACC_W:0] acc_sum = {1'b0, acc_reg} + {{ACC_W - 2{1'b0}}, rx_inc};
+  wire [ACC_W-1:0] acc_new = acc_sum[ACC_W] ? ACC_MAX : acc_sum[ACC_W-1:0];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      acc_reg      <= {ACC_W{1'b0}};
+      dirty_reg    <= 1'b0;
+      side_ok_reg  <= 1'b0;
+      side_fwd_reg <= 1'b1;
+    end else if (window_end) begin
+      acc_reg      <= {ACC_W{1'b0}};
+      dirty_reg    <= stopped;
+      side_ok_reg  <= !dirty_reg && !stopped;
+      side_fwd_reg <= acc_new > FWD_MIN;
+    end else begin
+      acc_reg <= acc_new;
+      if (stopped) begin
+        dirty_reg   <= 1'b1;
+        side_ok_reg <= 1'b0;
+      end
+    end
+  end
+
+  // Numerator 2(2^N - 1) - 2B ahead of the helper, -(2(2^N - 1) + 2B) behind
+  wire [ LOG2N+6:0] period_ext = {{(LOG2N + 7 - PER_W) {1'b0}}, s_period};
+  wire [ LOG2N+6:0] num_fwd = MOD2 - period_ext;
+  wire [ LOG2N+6:0] num_bwd = MOD2 + period_ext;
+  wire              num_neg = !side_fwd_reg || num_fwd[LOG2N+6];
+  wire [ LOG2N+6:0] num_mag = !side_fwd_reg ? num_bwd : num_fwd[LOG2N+6] ? -num_fwd : num_fwd;
+
+  // Divide |num| x 2^(40-N) by the period, one quotient bit per cycle
+  reg               busy_reg;
+  reg  [STEP_W-1:0] step_reg;
+  reg  [ DIV_W-1:0] dividend_reg;
+  reg  [ DIV_W-1:0] quotient_reg;
+  reg  [   PER_W:0] rem_reg;
+  reg  [ PER_W-1:0] divisor_reg;
+  reg               neg_reg;
+  reg               done_reg;
+
+  wire [ PER_W+1:0] rem_shift = {rem_reg, dividend_reg[DIV_W-1]};
+  wire [ PER_W+1:0] rem_sub = rem_shift - {2'b00, divisor_reg};
+  wire              rem_ge = !rem_sub[PER_W+1];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      busy_reg <= 1'b0;
+      done_reg <= 1'b0;
+      step_reg <= {STEP_W{1'b0}};
+    end else begin
+      done_reg <= 1'b0;
+      if (!busy_reg) begin
+        if (s_valid && s_period_ok && |s_period) begin
+          busy_reg <= 1'b1;
+          step_reg <= DIV_W[STEP_W-1:0];
+        end
+      end else begin
+        step_reg <= step_reg - 1'b1;
+        if (step_reg == 1) begin
+          busy_reg <= 1'b0;
+          done_reg <= 1'b1;
+        end
+      end
+    end
+    if (!busy_reg) begin
+      dividend_reg <= {num_mag, {SHIFT{1'b0}}};
+      divisor_reg  <= s_period;
+      neg_reg      <= num_neg;
+      rem_reg      <= {(PER_W + 1) {1'b0}};
+      quotient_reg <= {DIV_W{1'b0}};
+    end else begin
+      dividend_reg <= dividend_reg << 1;
+      rem_reg      <= rem_ge ? rem_sub[PER_W:0] : rem_shift[PER_W:0];
+      quotient_reg <= {quotient_reg[DIV_W-2:0], rem_ge};
+    end
+  end
+
+  // Sign and saturate
+  wire              quot_big = |quotient_reg[DIV_W-1:31];
+  wire [      31:0] quot_pos = quot_big ? 32'h7FFF_FFFF : {1'b0, quotient_reg[30:0]};
+  wire [      31:0] quot_neg = quot_big ? 32'h8000_0000 : -{1'b0, quotient_reg[30:0]};
+
+  // Lose the range without beats or RX cycles
+  reg  [BEAT_W-1:0] beat_age_reg;
+  wire              beat_lost = &beat_age_reg;
+
+  always @(posedge clk) begin
+    if (rst || s_valid) begin
+      beat_age_reg <= {BEAT_W{1'b0}};
+    end else if (!beat_lost) begin
+      beat_age_reg <= beat_age_reg + 1'b1;
+    end
+  end
+
+  reg [31:0] fdet_reg;
+  reg        fdet_valid_reg;
+  reg        band_reg;
+  reg        in_range_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      fdet_reg       <= 32'd0;
+      fdet_valid_reg <= 1'b0;
+      band_reg       <= 1'b0;
+      in_range_reg   <= 1'b0;
+    end else begin
+      in_range_reg   <= band_reg && side_ok_reg && side_fwd_reg && !stopped && !beat_lost;
+      fdet_valid_reg <= done_reg;
+      if (done_reg) begin
+        fdet_reg <= neg_reg ? quot_neg : quot_pos;
+        band_reg <= !neg_reg ? (!quot_big && $signed(
+            quot_pos
+        ) < RANGE_HI) : (!quot_big && $signed(
+            quot_neg
+        ) > RANGE_LO);
+      end
+    end
+  end
+
+  assign fdet       = fdet_reg;
+  assign fdet_valid = fdet_valid_reg;
+  assign in_range   = in_range_reg;
+
+endmodule

@@ -1,0 +1,206 @@
+// DDMTD phase tracker of one port
+
+module mto_ddmtd_tracker #(
+    parameter LOG2N  = 14,
+    parameter PER_W  = 20,
+    parameter AGE_W  = 16,
+    parameter XING_Q = 40
+) (
+    input  wire             clk,
+    input  wire             rst,
+    input  wire             s_valid,
+    input  wire [     31:0] s_phase,
+    input  wire [AGE_W-1:0] s_age,
+    input  wire [PER_W-1:0] s_period,
+    input  wire             s_period_ok,
+    input  wire [     31:0] fdet,
+    input  wire             fdet_valid,
+    input  wire             in_range,
+    input  wire             stopped,
+    output wire [     47:0] phase,
+    output wire [     39:0] rate,
+    output wire             phase_ok,
+    output wire             phase_sample
+);
+
+  // Age of a sample in 2^-4 core cycles
+  localparam A_W = AGE_W + 5;
+  localparam STEP_W = $clog2(A_W + 1);
+  localparam PIPE_Q = (A_W + 1) * 16;
+  localparam ACC_W = 52;
+  localparam [PER_W-1:0] GAP_DEFAULT = 1 << (LOG2N + 3);
+
+  reg  [      47:0] phase_reg;
+  reg  [      47:0] phase_next;
+  reg  [      39:0] rate_reg;
+  reg  [      39:0] rate_next;
+
+  // Convert the helper-cycle age to core cycles and add the crossing and
+  // the multiply latency
+  wire [   A_W-1:0] age_units = ({{5{1'b0}}, s_age} + 7) << 3;
+  wire [   A_W-1:0] age_core = age_units + (age_units >> LOG2N) + XING_Q + PIPE_Q;
+  wire              age_ok = ~&s_age;
+
+  // Roll the prediction back by rate x age, one multiplier bit per cycle
+  reg               mul_busy_reg;
+  reg  [STEP_W-1:0] mul_step_reg;
+  reg  [   A_W-1:0] mul_plier_reg;
+  reg  [ ACC_W-1:0] mul_cand_reg;
+  reg  [ ACC_W-1:0] mul_acc_reg;
+  reg  [      31:0] smp_phase_reg;
+  reg               mul_done_reg;
+
+  wire              take = s_valid && age_ok && !mul_busy_reg && !mul_done_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      mul_busy_reg <= 1'b0;
+      mul_done_reg <= 1'b0;
+      mul_step_reg <= {STEP_W{1'b0}};
+    end else begin
+      mul_done_reg <= 1'b0;
+      if (take) begin
+        mul_busy_reg <= 1'b1;
+        mul_step_reg <= A_W[STEP_W-1:0];
+      end else if (mul_busy_reg) begin
+        mul_step_reg <= mul_step_reg - 1'b1;
+        if (mul_step_reg == 1) begin
+          mul_busy_reg <= 1'b0;
+          mul_done_reg <= 1'b1;
+        end
+      end
+    end
+    if (take) begin
+      mul_plier_reg <= age_core;
+      mul_cand_reg  <= {{(ACC_W - 40) {rate_reg[39]}}, rate_reg};
+      mul_acc_reg   <= {ACC_W{1'b0}};
+      smp_phase_reg <= s_phase;
+    end else if (mul_busy_reg) begin
+      mul_plier_reg <= mul_plier_reg >> 1;
+      mul_cand_reg  <= mul_cand_reg << 1;
+      mul_acc_reg   <= mul_plier_reg[0] ? mul_acc_reg + mul_cand_reg : mul_acc_reg;
+    end
+  end
+
+  // Residual against the prediction at the edge, wrapped to half a cycle
+  reg        res_valid_reg;
+  reg [47:0] res_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      res_valid_reg <= 1'b0;
+    end else begin
+      res_valid_reg <= mul_done_reg;
+    end
+    res_reg <= {smp_phase_reg, 16'd0} + mul_acc_reg[ACC_W-1:4] - phase_reg;
+  end
+
+  wire        res_small = (res_reg[47:45] == 3'b000) || (res_reg[47:45] == 3'b111);
+  wire [47:0] res_alpha = {{2{res_reg[47]}}, res_reg[47:2]};
+  wire [39:0] res_beta = {{(LOG2N - 4) {res_reg[47]}}, res_reg[47:LOG2N+4]};
+
+  // Seed the rate from the detector (rate = -d)
+  reg         seed_ok_reg;
+  reg  [39:0] seed_reg;
+  wire [39:0] seed_new = (fdet == 32'h8000_0000) ? 40'h7F_FFFF_FFFF : -{fdet, 8'd0};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      seed_ok_reg <= 1'b0;
+      seed_reg    <= 40'd0;
+    end else if (stopped) begin
+      seed_ok_reg <= 1'b0;
+    end else if (fdet_valid) begin
+      seed_ok_reg <= 1'b1;
+      seed_reg    <= seed_new;
+    end
+  end
+
+  // Supervise the gap between samples
+  reg  [PER_W-1:0] gap_reg;
+  reg  [PER_W-1:0] gap_limit_reg;
+  wire             gap_over = gap_reg > gap_limit_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      gap_reg       <= {PER_W{1'b0}};
+      gap_limit_reg <= GAP_DEFAULT;
+    end else if (s_valid) begin
+      gap_reg       <= {PER_W{1'b0}};
+      gap_limit_reg <= s_period_ok ? s_period : GAP_DEFAULT;
+    end else if (!gap_over) begin
+      gap_reg <= gap_reg + 1'b1;
+    end
+  end
+
+  // Alpha-beta update. Samples set the phase outright until the rate has
+  // been seeded, so that the filter starts from a small error.
+  reg       acq_reg;
+  reg       acq_next;
+  reg       seeded_reg;
+  reg       seeded_next;
+  reg [1:0] good_reg;
+  reg [1:0] good_next;
+  reg       sample_reg;
+
+  always @* begin
+    phase_next = phase_reg + {{8{rate_reg[39]}}, rate_reg};
+    rate_next  = rate_reg;
+    acq_next    = acq_reg;
+    good_next   = good_reg;
+    seeded_next = seeded_reg;
+    if (stopped || gap_over) begin
+      acq_next    = 1'b1;
+      good_next   = 2'd0;
+      seeded_next = 1'b0;
+    end else if (res_valid_reg) begin
+      if (acq_reg) begin
+        phase_next = phase_next + res_reg;
+        acq_next   = !seeded_reg;
+        good_next  = 2'd0;
+      end else if (res_small) begin
+        phase_next = phase_next + res_alpha;
+        rate_next  = rate_reg + res_beta;
+        good_next  = (good_reg == 2'd2) ? 2'd2 : good_reg + 2'd1;
+      end else begin
+        acq_next    = 1'b1;
+        good_next   = 2'd0;
+        seeded_next = seed_ok_reg;
+        if (seed_ok_reg) begin
+          rate_next = seed_reg;
+        end
+      end
+    end else if (fdet_valid && good_reg != 2'd2) begin
+      rate_next   = seed_new;
+      seeded_next = 1'b1;
+      if (!seeded_reg) begin
+        acq_next  = 1'b1;
+        good_next = 2'd0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      phase_reg  <= 48'd0;
+      rate_reg   <= 40'd0;
+      acq_reg    <= 1'b1;
+      seeded_reg <= 1'b0;
+      good_reg   <= 2'd0;
+      sample_reg <= 1'b0;
+    end else begin
+      phase_reg  <= phase_next;
+      rate_reg   <= rate_next;
+      acq_reg    <= acq_next;
+      seeded_reg <= seeded_next;
+      good_reg   <= good_next;
+      sample_reg <= res_valid_reg;
+    end
+  end
+
+  assign phase        = phase_reg;
+  assign rate         = rate_reg;
+  assign phase_ok     = (good_reg == 2'd2) && in_range && !stopped;
+  assign phase_sample = sample_reg;
+
+endmodule
