@@ -1,0 +1,1 @@
+dv/checkers/mto_rxts_chk.sv

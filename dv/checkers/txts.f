@@ -1,0 +1,1 @@
+dv/checkers/mto_txts_chk.sv

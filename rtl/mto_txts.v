@@ -1,0 +1,238 @@
+// Marettimo-PTP transmit path
+
+`include "mto_defs.vh"
+
+module mto_txts #(
+    parameter TS_FIFO_DEPTH = 16
+) (
+    input  wire                   clk,
+    input  wire                   rst,
+    input  wire [           63:0] s_tx_data,
+    input  wire [            7:0] s_tx_ctrl,
+    output wire [           63:0] m_tx_data,
+    output wire [            7:0] m_tx_ctrl,
+    input  wire [  `MTO_TS_W-1:0] tod_la,
+    input  wire [ `MTO_GEN_W-1:0] tod_la_gen,
+    input  wire [           31:0] cfg_tx_lat,
+    input  wire [ `MTO_GEN_W-1:0] cfg_gen,
+    // Not used until the one-step editor joins the delay line
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire                   cfg_one_step_en,
+    input  wire                   cfg_one_step_norec,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire                   m_rec_valid,
+    output wire [ `MTO_TXR_W-1:0] m_rec,
+    input  wire                   fifo_pop,
+    output wire [`MTO_HREC_W-1:0] fifo_data,
+    output wire [            6:0] fifo_level,
+    output wire [            3:0] cnt_inc
+);
+
+  localparam LAT = `MTO_TX_LAT;
+  localparam WORD_W = 72;
+  localparam [WORD_W-1:0] IDLE_WORD = {8'hFF, {8{`MTO_XGMII_IDLE}}};
+  localparam NSF_W = `MTO_NS_W + `MTO_TFRAC_W;
+  localparam OFS_W = 33;
+  localparam [NSF_W:0] SECOND = 47'd1_000_000_000 << `MTO_TFRAC_W;
+  localparam [OFS_W-1:0] LANE4_OFS = {{(OFS_W - 17) {1'b0}}, `MTO_LANE4_OFS};
+  localparam SLOTS = 2;
+
+  // Delay every word by MTO_TX_LAT cycles
+  reg [WORD_W*LAT-1:0] line_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      line_reg <= {LAT{IDLE_WORD}};
+    end else begin
+      line_reg <= {line_reg[WORD_W*(LAT-1)-1:0], s_tx_ctrl, s_tx_data};
+    end
+  end
+
+  assign m_tx_data = line_reg[WORD_W*(LAT-1)+:64];
+  assign m_tx_ctrl = line_reg[WORD_W*(LAT-1)+64+:8];
+
+  // Parse the input word
+  wire                  sof;
+  wire [           2:0] sof_lane;
+  wire                  eof;
+  wire [`MTO_PST_W-1:0] status;
+  wire                  event_msg;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the header fields of the bundle reach the TX record
+  wire [ `MTO_PR_W-1:0] msg;
+  wire                  ptp;
+  wire                  fcs_ok;
+  wire [          10:0] hdr_off;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  mto_ptp_parser u_parser (
+      .clk       (clk),
+      .rst       (rst),
+      .s_data    (s_tx_data),
+      .s_ctrl    (s_tx_ctrl),
+      .m_sof     (sof),
+      .m_sof_lane(sof_lane),
+      .m_eof     (eof),
+      .m_status  (status),
+      .m_ptp     (ptp),
+      .m_event   (event_msg),
+      .m_msg     (msg),
+      .m_fcs_ok  (fcs_ok),
+      .m_hdr_off (hdr_off)
+  );
+
+  // Allocate a frame slot at SOF and release it at EOF
+  reg  [0:0] slot_wr_reg;
+  reg  [1:0] pend_reg;
+  wire       pend_any = (pend_reg != 2'd0);
+  wire [0:0] slot_rd = slot_wr_reg - pend_reg[0];
+  reg  [0:0] slot_wr_next;
+  reg  [1:0] pend_next;
+
+  always @* begin
+    slot_wr_next = slot_wr_reg + sof;
+    pend_next    = pend_reg;
+    if (sof && !(eof && pend_any)) begin
+      // Drop the oldest slot when both are taken. A frame whose end was lost
+      // must not shift the pairing of the frames after it.
+      if (pend_reg != 2'd2) pend_next = pend_reg + 2'd1;
+    end else if (!sof && eof && pend_any) begin
+      pend_next = pend_reg - 2'd1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      slot_wr_reg <= 1'b0;
+      pend_reg    <= 2'd0;
+    end else begin
+      slot_wr_reg <= slot_wr_next;
+      pend_reg    <= pend_next;
+    end
+  end
+
+  // Capture the lookahead TOD at SOF, which is the TOD of the launch edge
+  reg cap_valid_reg;
+  reg [0:0] cap_slot_reg;
+  reg [`MTO_TS_W-1:0] cap_ts_reg;
+  reg [`MTO_GEN_W-1:0] cap_gen_reg;
+  reg [`MTO_GEN_W-1:0] cap_cfg_gen_reg;
+  reg [OFS_W-1:0] cap_ofs_reg;
+  wire [OFS_W-1:0] cap_ofs_next = {1'b0, cfg_tx_lat} + ((sof_lane == 3'd4) ? LANE4_OFS : {OFS_W{1'b0}});
+
+  always @(posedge clk) begin
+    if (rst) begin
+      cap_valid_reg <= 1'b0;
+    end else begin
+      cap_valid_reg <= sof;
+    end
+    cap_slot_reg    <= slot_wr_reg;
+    cap_ts_reg      <= tod_la;
+    cap_gen_reg     <= tod_la_gen;
+    cap_cfg_gen_reg <= cfg_gen;
+    cap_ofs_reg     <= cap_ofs_next;
+  end
+
+  // Add the offset below the second
+  reg sum_valid_reg;
+  reg [0:0] sum_slot_reg;
+  reg [`MTO_SEC_W-1:0] sum_sec_reg;
+  reg [`MTO_SEC_W-1:0] sum_sec_inc_reg;
+  reg [NSF_W:0] sum_nsf_reg;
+  reg [`MTO_GEN_W-1:0] sum_gen_reg;
+  reg [`MTO_GEN_W-1:0] sum_cfg_gen_reg;
+  wire [NSF_W:0] sum_nsf_next = {1'b0, cap_ts_reg[`MTO_TS_NS], cap_ts_reg[`MTO_TS_FRAC]} +
+      {{(NSF_W + 1 - OFS_W) {1'b0}}, cap_ofs_reg};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      sum_valid_reg <= 1'b0;
+    end else begin
+      sum_valid_reg <= cap_valid_reg;
+    end
+    sum_slot_reg    <= cap_slot_reg;
+    sum_sec_reg     <= cap_ts_reg[`MTO_TS_SEC];
+    sum_sec_inc_reg <= cap_ts_reg[`MTO_TS_SEC] + 1'b1;
+    sum_nsf_reg     <= sum_nsf_next;
+    sum_gen_reg     <= cap_gen_reg;
+    sum_cfg_gen_reg <= cap_cfg_gen_reg;
+  end
+
+  // Wrap nanoseconds into the second and fill the slot
+  wire [NSF_W:0] wrap_nsf = sum_nsf_reg - SECOND;
+  wire wrap = !wrap_nsf[NSF_W];
+  wire [`MTO_TS_W-1:0] wrap_ts = wrap ? {sum_sec_inc_reg, wrap_nsf[NSF_W-1:0]} :
+      {sum_sec_reg, sum_nsf_reg[NSF_W-1:0]};
+
+  reg [`MTO_TS_W-1:0] slot_ts_reg[0:SLOTS-1];
+  reg [`MTO_GEN_W-1:0] slot_gen_reg[0:SLOTS-1];
+  reg [`MTO_GEN_W-1:0] slot_cfg_gen_reg[0:SLOTS-1];
+
+  always @(posedge clk) begin
+    if (sum_valid_reg) begin
+      slot_ts_reg[sum_slot_reg]      <= wrap_ts;
+      slot_gen_reg[sum_slot_reg]     <= sum_gen_reg;
+      slot_cfg_gen_reg[sum_slot_reg] <= sum_cfg_gen_reg;
+    end
+  end
+
+  // Emit the record of an OK event message at its end
+  reg rec_valid_reg;
+  reg [`MTO_TXR_W-1:0] rec_reg;
+  reg bad_reg;
+  wire rec_valid_next = eof && pend_any && (status == `MTO_PST_OK) && event_msg;
+  wire bad_next = eof && ((status == `MTO_PST_BAD_FCS) || (status == `MTO_PST_ABORT) ||
+      (status == `MTO_PST_RUNT) || (status == `MTO_PST_MALFORMED));
+
+  always @(posedge clk) begin
+    if (rst) begin
+      rec_valid_reg <= 1'b0;
+      bad_reg       <= 1'b0;
+    end else begin
+      rec_valid_reg <= rec_valid_next;
+      bad_reg       <= bad_next;
+    end
+    if (rec_valid_next) begin
+      rec_reg[`MTO_TXR_MSG_TYPE] <= msg[`MTO_PR_MSG_TYPE];
+      rec_reg[`MTO_TXR_DOMAIN]   <= msg[`MTO_PR_DOMAIN];
+      rec_reg[`MTO_TXR_SEQ_ID]   <= msg[`MTO_PR_SEQ_ID];
+      rec_reg[`MTO_TXR_TS]       <= slot_ts_reg[slot_rd];
+      rec_reg[`MTO_TXR_GEN]      <= slot_gen_reg[slot_rd];
+      rec_reg[`MTO_TXR_CFG_GEN]  <= slot_cfg_gen_reg[slot_rd];
+    end
+  end
+
+  assign m_rec_valid = rec_valid_reg;
+  assign m_rec       = rec_reg;
+
+  // Push the host record
+  wire [`MTO_HREC_W-1:0] hrec;
+  wire seen_inc;
+  wire drop_inc;
+  wire read_inc;
+
+  assign hrec[`MTO_HREC_TS]       = rec_reg[`MTO_TXR_TS];
+  assign hrec[`MTO_HREC_COARSE]   = 1'b0;
+  assign hrec[`MTO_HREC_MSG_TYPE] = rec_reg[`MTO_TXR_MSG_TYPE];
+  assign hrec[`MTO_HREC_DOMAIN]   = rec_reg[`MTO_TXR_DOMAIN];
+  assign hrec[`MTO_HREC_SEQ_ID]   = rec_reg[`MTO_TXR_SEQ_ID];
+
+  mto_rec_fifo #(
+      .WIDTH(`MTO_HREC_W),
+      .DEPTH(TS_FIFO_DEPTH)
+  ) u_rec_fifo (
+      .clk     (clk),
+      .rst     (rst),
+      .s_valid (rec_valid_reg),
+      .s_data  (hrec),
+      .pop     (fifo_pop),
+      .m_data  (fifo_data),
+      .level   (fifo_level),
+      .seen_inc(seen_inc),
+      .drop_inc(drop_inc),
+      .read_inc(read_inc)
+  );
+
+  assign cnt_inc = {bad_reg, read_inc, drop_inc, seen_inc};
+
+endmodule
