@@ -182,11 +182,87 @@ k    Name              Counts
 7    OFFSETS           Offsets passed to the servo
 ===  ================  ===================================================
 
+Interrupts
+----------
+
+``irq`` is high while any bit of ``IRQ_STATUS`` or ``IRQ_FIFO_STATUS`` is set
+together with the same bit of ``IRQ_ENABLE`` or ``IRQ_FIFO_ENABLE``. Each
+status bit is sticky: its source sets it, and it stays set until you write 1
+to it. Writing 0 leaves a bit unchanged, and byte lanes follow
+``s_apb_pstrb``. ``IRQ_RAW`` and ``IRQ_FIFO_RAW`` read the set conditions as
+they are in the setup cycle of the read. Reset clears every status and enable
+bit. The interrupt registers are not part of the shadow bank, so writes take
+effect at once and are accepted while a commit is pending.
+
+Sources of ``IRQ_STATUS``:
+
+===  ==================  ====================================================
+Bit  Field               Set in every cycle in which
+===  ==================  ====================================================
+0    ``lock``            ``SERVO_STS.locked`` rises
+1    ``unlock``          ``SERVO_STS.locked`` falls
+2    ``align``           ``SERVO_STS.aligned`` rises
+3    ``unalign``         ``SERVO_STS.aligned`` falls
+4    ``holdover``        ``SERVO_STS.state`` changes to 3 (holdover)
+5    ``holdover_exit``   ``SERVO_STS.state`` changes from 3 to another state
+6    ``switchover``      Never. The bit is kept for reference switchover
+7    ``commit_applied``  A pending commit is applied (the epoch cycle)
+8    ``commit_refused``  A commit request is refused by the range check
+9    ``stale_fup``       ``XCNT`` STALE_FUP counts
+10   ``stale_dresp``     ``XCNT`` STALE_DRESP counts
+11   ``gap``             ``XCNT`` GAP counts
+12   ``dly_outlier``     ``XCNT`` DLY_OUTLIER counts
+13   ``ofs_outlier``     ``XCNT`` OFS_OUTLIER counts
+14   ``ffw_wait``        The epoch pulses while ``m_ffw_valid`` is high and
+                         ``m_ffw_ready`` is low
+15   ``ref_range``       ``PORT_STS.in_range`` of the port in ``REF_PORT``
+                         is low
+===  ==================  ====================================================
+
+``IRQ_FIFO_STATUS`` has one bit per port in each field, bit p for port p:
+
+=====  ===============  =====================================================
+Bits   Field            Set in every cycle in which
+=====  ===============  =====================================================
+7:0    ``rx_nonempty``  ``RXLVL[p]`` is not zero
+15:8   ``rx_overflow``  ``CNT[p]`` RX_DROP counts
+23:16  ``tx_nonempty``  ``TXLVL[p]`` is not zero
+31:24  ``tx_overflow``  ``CNT[p]`` TX_DROP counts
+=====  ===============  =====================================================
+
+Bits of ports at or above ``NUM_PORTS`` read as zero and ignore writes.
+Holdover is not entered by the servo in this release, so ``holdover`` and
+``holdover_exit`` stay clear until it is.
+
+Most sources are events that last one cycle. ``ref_range``, ``rx_nonempty``
+and ``tx_nonempty`` are levels. Because a set and a clear of the same bit in
+one cycle leave the bit set, such a bit stays set while its condition holds.
+You therefore read the FIFO empty, or wait for the reference to return, before
+you clear the bit. The timing, with the source in cycle c and the access phase
+of a write in cycle a, is as follows:
+
+===============================================  ============================
+Case                                             Outcome
+===============================================  ============================
+Set condition in cycle c                         Status bit set from cycle
+                                                 c + 1, ``irq`` high from
+                                                 c + 2 if enabled
+Write of 1 to a status bit in cycle a            Bit clear from cycle a + 1,
+                                                 ``irq`` follows in a + 2
+Write to an enable register in cycle a           New enables from cycle
+                                                 a + 1, ``irq`` follows in
+                                                 a + 2
+Set condition and a write of 1 to the same bit   The set wins and the bit
+in one cycle                                     stays set, so no event is
+                                                 lost
+===============================================  ============================
+
 Registers
 ---------
 
 The register table is ``registers.csv`` in this folder, one row per field,
 with offset, access, bits, reset value and legal range. An empty range means
 every value is legal. Access SH is a shadow-bank field: reads return the
-shadow value, and the active value takes effect at the commit. The C header
-``sw/mto_regs.h`` is generated from the same table.
+shadow value, and the active value takes effect at the commit. Access RW is
+an ordinary read-write field, and W1C a sticky status field that you clear by
+writing 1. The C header ``sw/mto_regs.h`` is generated from the same table.

@@ -81,6 +81,7 @@ module mto_regs #(
     input wire                             sts_locked,
     input wire                             sts_aligned,
     input wire                             sts_ref_ok,
+    input wire                             sts_ffw_wait,
     input wire [           `MTO_FFW_W-1:0] sts_ffw,
     input wire [          `MTO_TRIM_W-1:0] sts_trim,
     input wire [                     31:0] sts_phase_err,
@@ -146,6 +147,13 @@ module mto_regs #(
   localparam [1:0] SLOT_TXREC = 2'd2;
   localparam [3:0] SLOT_TXLVL = 4'd12;
   localparam [1:0] POP_WORD = 2'd3;
+
+  // Interrupt register selects
+  localparam SEL_STATUS = 0;
+  localparam SEL_ENABLE = 1;
+  localparam SEL_FIFO_STATUS = 2;
+  localparam SEL_FIFO_ENABLE = 3;
+  localparam SELS = 4;
 
   integer i;
   genvar g;
@@ -217,6 +225,16 @@ module mto_regs #(
   reg  [          P-1:0] rx_pop_next;
   reg  [          P-1:0] tx_pop_reg;
   reg  [          P-1:0] tx_pop_next;
+  reg  [       SELS-1:0] irq_sel_reg;
+  reg  [       SELS-1:0] irq_sel_next;
+
+  // Interrupt registers
+  wire [           31:0] irq_status;
+  wire [           31:0] irq_enable;
+  wire [           31:0] irq_raw;
+  wire [           31:0] irq_fifo_status;
+  wire [           31:0] irq_fifo_enable;
+  wire [           31:0] irq_fifo_raw;
 
   //--------------------------------------------------------------------------
   // Access phase
@@ -229,6 +247,11 @@ module mto_regs #(
   wire [           31:0] byte_mask;
   wire [           31:0] write_bytes;
   wire                   step_request;
+  wire                   commit_refused;
+  wire [           31:0] irq_clear;
+  wire [           31:0] irq_fifo_clear;
+  wire                   irq_enable_write;
+  wire                   irq_fifo_enable_write;
 
   // Refuse shadow writes and commit requests while a commit is pending
   assign busy = pending_reg && (shadow_hit_reg || commit_req_reg);
@@ -243,6 +266,13 @@ module mto_regs #(
   };
   assign write_bytes = s_apb_pwdata & byte_mask;
   assign step_request = s_apb_pstrb[0] && s_apb_pwdata[`MTO_RM_COMMIT_STEP];
+  assign commit_refused = commit_go && range_bad;
+
+  // Interrupt register writes
+  assign irq_clear = (write_go && irq_sel_reg[SEL_STATUS]) ? write_bytes : 32'd0;
+  assign irq_fifo_clear = (write_go && irq_sel_reg[SEL_FIFO_STATUS]) ? write_bytes : 32'd0;
+  assign irq_enable_write = write_go && irq_sel_reg[SEL_ENABLE];
+  assign irq_fifo_enable_write = write_go && irq_sel_reg[SEL_FIFO_ENABLE];
 
   // Merge written bytes into the shadow banks
   always @* begin
@@ -557,6 +587,7 @@ module mto_regs #(
     psh_sel_next    = {(PSH_WORDS * P) {1'b0}};
     rx_pop_next     = {P{1'b0}};
     tx_pop_next     = {P{1'b0}};
+    irq_sel_next    = {SELS{1'b0}};
 
     rx_head         = rx_data_pad[`MTO_HREC_W*rec_port+:`MTO_HREC_W];
     tx_head         = tx_data_pad[`MTO_HREC_W*rec_port+:`MTO_HREC_W];
@@ -611,6 +642,38 @@ module mto_regs #(
       `MTO_RM_SNAP_FRAC: begin
         hit         = 1'b1;
         prdata_next = snap_frac_reg;
+      end
+      `MTO_RM_IRQ_STATUS: begin
+        hit                      = 1'b1;
+        read_only                = 1'b0;
+        prdata_next              = irq_status;
+        irq_sel_next[SEL_STATUS] = 1'b1;
+      end
+      `MTO_RM_IRQ_ENABLE: begin
+        hit                      = 1'b1;
+        read_only                = 1'b0;
+        prdata_next              = irq_enable;
+        irq_sel_next[SEL_ENABLE] = 1'b1;
+      end
+      `MTO_RM_IRQ_RAW: begin
+        hit         = 1'b1;
+        prdata_next = irq_raw;
+      end
+      `MTO_RM_IRQ_FIFO_STATUS: begin
+        hit                           = 1'b1;
+        read_only                     = 1'b0;
+        prdata_next                   = irq_fifo_status;
+        irq_sel_next[SEL_FIFO_STATUS] = 1'b1;
+      end
+      `MTO_RM_IRQ_FIFO_ENABLE: begin
+        hit                           = 1'b1;
+        read_only                     = 1'b0;
+        prdata_next                   = irq_fifo_enable;
+        irq_sel_next[SEL_FIFO_ENABLE] = 1'b1;
+      end
+      `MTO_RM_IRQ_FIFO_RAW: begin
+        hit         = 1'b1;
+        prdata_next = irq_fifo_raw;
       end
       `MTO_RM_SERVO_STS: begin
         hit                                    = 1'b1;
@@ -732,7 +795,7 @@ module mto_regs #(
       end
     end
 
-    // Writes only reach the shadow bank and the write-only registers
+    // Writes reach only the writable registers
     error_next = !hit || (write && read_only);
     if (!hit || write) begin
       prdata_next = 32'd0;
@@ -742,6 +805,7 @@ module mto_regs #(
       psh_sel_next    = {(PSH_WORDS * P) {1'b0}};
       commit_req_next = 1'b0;
       capture_next    = 1'b0;
+      irq_sel_next    = {SELS{1'b0}};
     end
     if (!hit || read_only) begin
       shadow_hit_next = 1'b0;
@@ -757,6 +821,7 @@ module mto_regs #(
       capture_reg    <= 1'b0;
       sh_sel_reg     <= {SH_WORDS{1'b0}};
       psh_sel_reg    <= {(PSH_WORDS * P) {1'b0}};
+      irq_sel_reg    <= {SELS{1'b0}};
     end else if (setup) begin
       prdata_reg     <= prdata_next;
       error_reg      <= error_next;
@@ -765,6 +830,7 @@ module mto_regs #(
       capture_reg    <= capture_next;
       sh_sel_reg     <= sh_sel_next;
       psh_sel_reg    <= psh_sel_next;
+      irq_sel_reg    <= irq_sel_next;
     end
   end
 
@@ -784,7 +850,44 @@ module mto_regs #(
   assign rx_fifo_pop = rx_pop_reg;
   assign tx_fifo_pop = tx_pop_reg;
 
-  // Interrupts are not implemented yet
-  assign irq = 1'b0;
+  //--------------------------------------------------------------------------
+  // Interrupts
+  //--------------------------------------------------------------------------
+
+  wire ref_in_range;
+
+  assign ref_in_range = in_range_pad[cfg_ref_port];
+
+  mto_regs_irq #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_irq (
+      .clk              (clk),
+      .rst              (rst),
+      .epoch            (epoch),
+      .sts_servo_state  (sts_servo_state),
+      .sts_locked       (sts_locked),
+      .sts_aligned      (sts_aligned),
+      .sts_ffw_wait     (sts_ffw_wait),
+      .ref_in_range     (ref_in_range),
+      .commit_applied   (apply),
+      .commit_refused   (commit_refused),
+      .cnt_inc_exch     (cnt_inc_exch),
+      .cnt_inc_port     (cnt_inc_port),
+      .rx_fifo_level    (rx_fifo_level),
+      .tx_fifo_level    (tx_fifo_level),
+      .status_clear     (irq_clear),
+      .fifo_status_clear(irq_fifo_clear),
+      .enable_write     (irq_enable_write),
+      .fifo_enable_write(irq_fifo_enable_write),
+      .write_data       (write_bytes),
+      .write_mask       (byte_mask),
+      .status           (irq_status),
+      .enable           (irq_enable),
+      .raw              (irq_raw),
+      .fifo_status      (irq_fifo_status),
+      .fifo_enable      (irq_fifo_enable),
+      .fifo_raw         (irq_fifo_raw),
+      .irq              (irq)
+  );
 
 endmodule

@@ -244,6 +244,7 @@ module mto_top #(
     .sts_locked         (sts_locked),
     .sts_aligned        (sts_aligned),
     .sts_ref_ok         (sts_ref_ok),
+    .sts_ffw_wait       (m_ffw_valid & ~m_ffw_ready),
     .sts_ffw            (sts_ffw),
     .sts_trim           (sts_trim),
     .sts_phase_err      (sts_phase_err),

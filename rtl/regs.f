@@ -1,3 +1,4 @@
 rtl/mto_regs.v
 rtl/mto_regs_check.v
 rtl/mto_regs_cnt.v
+rtl/mto_regs_irq.v

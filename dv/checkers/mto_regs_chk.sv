@@ -1,5 +1,7 @@
 // Marettimo-PTP register file checker
 
+`include "mto_regmap.vh"
+
 module mto_regs_chk #(
     parameter NUM_PORTS = 4,
     parameter ACT_W     = 32
@@ -21,8 +23,18 @@ module mto_regs_chk #(
     input logic [  NUM_PORTS-1:0] tx_fifo_pop,
     input logic [7*NUM_PORTS-1:0] rx_fifo_level,
     input logic [7*NUM_PORTS-1:0] tx_fifo_level,
-    input logic                   irq
+    input logic                   irq,
+    input logic [           31:0] irq_status,
+    input logic [           31:0] irq_enable,
+    input logic [           31:0] irq_raw,
+    input logic [           31:0] irq_clear,
+    input logic [           31:0] irq_fifo_status,
+    input logic [           31:0] irq_fifo_enable,
+    input logic [           31:0] irq_fifo_raw,
+    input logic [           31:0] irq_fifo_clear
 );
+
+  localparam logic [31:0] FIFO_BITS = {4{8'((1 << NUM_PORTS) - 1)}};
 
   // APB completer
   a_ready_follows_reset :
@@ -71,8 +83,60 @@ module mto_regs_chk #(
   a_step_with_commit :
   assert property (@(posedge clk) disable iff (rst) step_valid |-> commit_applied);
 
-  a_irq_low :
-  assert property (@(posedge clk) !irq);
+  // Keep last-cycle copies for the interrupt properties
+  logic        rst_q;
+  logic        irq_any_q;
+  logic [31:0] status_q;
+  logic [31:0] raw_q;
+  logic [31:0] clear_q;
+  logic [31:0] fifo_status_q;
+  logic [31:0] fifo_raw_q;
+  logic [31:0] fifo_clear_q;
+
+  always_ff @(posedge clk) begin
+    rst_q         <= rst;
+    irq_any_q     <= |(irq_status & irq_enable) || |(irq_fifo_status & irq_fifo_enable);
+    status_q      <= irq_status;
+    raw_q         <= irq_raw;
+    clear_q       <= irq_clear;
+    fifo_status_q <= irq_fifo_status;
+    fifo_raw_q    <= irq_fifo_raw;
+    fifo_clear_q  <= irq_fifo_clear;
+  end
+
+  // Interrupt output
+  a_irq_registered :
+  assert property (@(posedge clk) disable iff (rst) !rst_q |-> irq == irq_any_q);
+
+  // Sticky status, where a source wins over a clear in the same cycle
+  a_status_set_wins :
+  assert property (@(posedge clk) disable iff (rst) !rst_q |->
+      (irq_status & raw_q) == raw_q && (irq_fifo_status & fifo_raw_q) == fifo_raw_q);
+
+  a_status_sets_from_source :
+  assert property (@(posedge clk) disable iff (rst) !rst_q |->
+      (irq_status & ~(status_q | raw_q)) == 0 &&
+      (irq_fifo_status & ~(fifo_status_q | fifo_raw_q)) == 0);
+
+  a_status_clears_by_write :
+  assert property (@(posedge clk) disable iff (rst) !rst_q |->
+      (status_q & ~irq_status & ~clear_q) == 0 &&
+      (fifo_status_q & ~irq_fifo_status & ~fifo_clear_q) == 0);
+
+  a_clear_in_write_access :
+  assert property (@(posedge clk) disable iff (rst)
+      (|{irq_clear, irq_fifo_clear}) |-> psel && penable && pwrite);
+
+  // Reserved and absent-port bits
+  a_switchover_never_set :
+  assert property (@(posedge clk) disable iff (rst) !irq_status[`MTO_RM_IRQ_STATUS_SWITCHOVER]);
+
+  a_irq_bits_defined :
+  assert property (@(posedge clk) disable iff (rst) irq_status[31:16] == 0 && irq_enable[31:16] == 0
+                   && irq_raw[31:16] == 0);
+
+  a_fifo_bits_of_ports :
+  assert property (@(posedge clk) disable iff (rst) ((irq_fifo_status | irq_fifo_enable | irq_fifo_raw) & ~FIFO_BITS) == 0);
 
 endmodule
 
@@ -80,22 +144,30 @@ bind mto_regs mto_regs_chk #(
     .NUM_PORTS(NUM_PORTS),
     .ACT_W    (SH_W + PSH_W * NUM_PORTS)
 ) u_regs_chk (
-    .clk           (clk),
-    .rst           (rst),
-    .psel          (s_apb_psel),
-    .penable       (s_apb_penable),
-    .pwrite        (s_apb_pwrite),
-    .pready        (s_apb_pready),
-    .pslverr       (s_apb_pslverr),
-    .epoch         (epoch),
-    .pending       (pending_reg),
-    .commit_applied(commit_applied),
-    .step_valid    (step_valid),
-    .cfg_gen       (cfg_gen),
-    .active        ({pact_reg, act_reg}),
-    .rx_fifo_pop   (rx_fifo_pop),
-    .tx_fifo_pop   (tx_fifo_pop),
-    .rx_fifo_level (rx_fifo_level),
-    .tx_fifo_level (tx_fifo_level),
-    .irq           (irq)
+    .clk            (clk),
+    .rst            (rst),
+    .psel           (s_apb_psel),
+    .penable        (s_apb_penable),
+    .pwrite         (s_apb_pwrite),
+    .pready         (s_apb_pready),
+    .pslverr        (s_apb_pslverr),
+    .epoch          (epoch),
+    .pending        (pending_reg),
+    .commit_applied (commit_applied),
+    .step_valid     (step_valid),
+    .cfg_gen        (cfg_gen),
+    .active         ({pact_reg, act_reg}),
+    .rx_fifo_pop    (rx_fifo_pop),
+    .tx_fifo_pop    (tx_fifo_pop),
+    .rx_fifo_level  (rx_fifo_level),
+    .tx_fifo_level  (tx_fifo_level),
+    .irq            (irq),
+    .irq_status     (irq_status),
+    .irq_enable     (irq_enable),
+    .irq_raw        (irq_raw),
+    .irq_clear      (irq_clear),
+    .irq_fifo_status(irq_fifo_status),
+    .irq_fifo_enable(irq_fifo_enable),
+    .irq_fifo_raw   (irq_fifo_raw),
+    .irq_fifo_clear (irq_fifo_clear)
 );

@@ -91,6 +91,7 @@ module tb_regs;
   logic                     sts_locked;
   logic                     sts_aligned;
   logic                     sts_ref_ok;
+  logic                     sts_ffw_wait;
   logic [   `MTO_FFW_W-1:0] sts_ffw;
   logic [  `MTO_TRIM_W-1:0] sts_trim;
   logic [             31:0] sts_phase_err;
@@ -187,6 +188,7 @@ module tb_regs;
       .sts_locked        (sts_locked),
       .sts_aligned       (sts_aligned),
       .sts_ref_ok        (sts_ref_ok),
+      .sts_ffw_wait      (sts_ffw_wait),
       .sts_ffw           (sts_ffw),
       .sts_trim          (sts_trim),
       .sts_phase_err     (sts_phase_err),
@@ -398,6 +400,22 @@ module tb_regs;
   int                      pops_seen;
   int                      steps_seen;
 
+  // Interrupt model
+  bit              [ 31:0] m_irq_status;
+  bit              [ 31:0] m_irq_enable;
+  bit              [ 31:0] m_irq_raw;
+  bit              [ 31:0] m_fifo_status;
+  bit              [ 31:0] m_fifo_enable;
+  bit              [ 31:0] m_fifo_raw;
+  bit              [ 31:0] m_irq_clear;
+  bit              [ 31:0] m_fifo_clear;
+  bit                      m_irq;
+  bit                      m_prev_locked;
+  bit                      m_prev_aligned;
+  bit                      m_prev_holdover;
+  int                      irq_cycles;
+  bit                      in_reset;
+
   // Traffic switches
   bit                      fifo_traffic;
   bit                      cnt_traffic;
@@ -566,7 +584,7 @@ module tb_regs;
       check_out("step_ns", 256'(step_ns));
       check_out("step_frac", 256'(step_frac));
     end
-    if (irq !== 1'b0) model_error("irq is not low");
+    if (irq !== m_irq) model_error($sformatf("irq = %b, expected %b", irq, m_irq));
   endfunction
 
   // Host record words as given in the interface
@@ -622,6 +640,12 @@ module tb_regs;
         w = put(w, "COMMIT_STS", "FIELD", m_field);
       end
       "GEN": w = m_gen;
+      "IRQ_STATUS": w = m_irq_status;
+      "IRQ_ENABLE": w = m_irq_enable;
+      "IRQ_RAW": w = m_irq_raw;
+      "IRQ_FIFO_STATUS": w = m_fifo_status;
+      "IRQ_FIFO_ENABLE": w = m_fifo_enable;
+      "IRQ_FIFO_RAW": w = m_fifo_raw;
       "SNAP_SEC_HI": w = put(w, "SNAP_SEC_HI", "SEC_HI", m_snap_sec[47:32]);
       "SNAP_SEC_LO": w = m_snap_sec[31:0];
       "SNAP_NS": w = put(w, "SNAP_NS", "NS", m_snap_ns);
@@ -688,6 +712,50 @@ module tb_regs;
     return ((old & ~bytes) | (data & bytes)) & mask;
   endfunction
 
+  // Bits of the per-port interrupt fields that exist in this build
+  function automatic bit [31:0] fifo_port_mask();
+    return {4{8'((1 << P) - 1)}};
+  endfunction
+
+  // Compute the set condition of every status bit
+  function automatic void irq_sources();
+    bit       holdover = sts_servo_state == 3'd3;
+    int       ref_port = int'(act_field("REF_PORT", "PORT"));
+    bit [7:0] rx_ne = 0;
+    bit [7:0] rx_ov = 0;
+    bit [7:0] tx_ne = 0;
+    bit [7:0] tx_ov = 0;
+    m_irq_raw = 0;
+    m_irq_raw = put(m_irq_raw, "IRQ_STATUS", "LOCK", sts_locked && !m_prev_locked);
+    m_irq_raw = put(m_irq_raw, "IRQ_STATUS", "UNLOCK", !sts_locked && m_prev_locked);
+    m_irq_raw = put(m_irq_raw, "IRQ_STATUS", "ALIGN", sts_aligned && !m_prev_aligned);
+    m_irq_raw = put(m_irq_raw, "IRQ_STATUS", "UNALIGN", !sts_aligned && m_prev_aligned);
+    m_irq_raw = put(m_irq_raw, "IRQ_STATUS", "HOLDOVER", holdover && !m_prev_holdover);
+    m_irq_raw = put(m_irq_raw, "IRQ_STATUS", "HOLDOVER_EXIT", !holdover && m_prev_holdover);
+    m_irq_raw = put(m_irq_raw, "IRQ_STATUS", "COMMIT_APPLIED", epoch && m_pending);
+    m_irq_raw = put(m_irq_raw, "IRQ_STATUS", "STALE_FUP", cnt_inc_exch[1]);
+    m_irq_raw = put(m_irq_raw, "IRQ_STATUS", "STALE_DRESP", cnt_inc_exch[2]);
+    m_irq_raw = put(m_irq_raw, "IRQ_STATUS", "GAP", cnt_inc_exch[3]);
+    m_irq_raw = put(m_irq_raw, "IRQ_STATUS", "DLY_OUTLIER", cnt_inc_exch[4]);
+    m_irq_raw = put(m_irq_raw, "IRQ_STATUS", "OFS_OUTLIER", cnt_inc_exch[5]);
+    m_irq_raw = put(m_irq_raw, "IRQ_STATUS", "FFW_WAIT", epoch && sts_ffw_wait);
+    m_irq_raw = put(m_irq_raw, "IRQ_STATUS", "REF_RANGE", !sts_in_range[ref_port]);
+    for (int p = 0; p < P; p++) begin
+      rx_ne[p] = rx_level_seen[p] != 0;
+      tx_ne[p] = tx_level_seen[p] != 0;
+      rx_ov[p] = cnt_inc_port[16*p+1];
+      tx_ov[p] = cnt_inc_port[16*p+10];
+    end
+    m_fifo_raw = 0;
+    m_fifo_raw = put(m_fifo_raw, "IRQ_FIFO_STATUS", "RX_NONEMPTY", rx_ne);
+    m_fifo_raw = put(m_fifo_raw, "IRQ_FIFO_STATUS", "RX_OVERFLOW", rx_ov);
+    m_fifo_raw = put(m_fifo_raw, "IRQ_FIFO_STATUS", "TX_NONEMPTY", tx_ne);
+    m_fifo_raw = put(m_fifo_raw, "IRQ_FIFO_STATUS", "TX_OVERFLOW", tx_ov);
+    m_prev_locked = sts_locked;
+    m_prev_aligned = sts_aligned;
+    m_prev_holdover = holdover;
+  endfunction
+
   function automatic void model_reset();
     foreach (regs[a]) begin
       if (regs[a].access == "SH") begin
@@ -706,6 +774,14 @@ module tb_regs;
     m_snap_sec      = 0;
     m_snap_ns       = 0;
     m_snap_frac     = 0;
+    m_irq_status    = 0;
+    m_irq_enable    = 0;
+    m_fifo_status   = 0;
+    m_fifo_enable   = 0;
+    m_irq           = 0;
+    m_prev_locked   = 0;
+    m_prev_aligned  = 0;
+    m_prev_holdover = 0;
     exp_rx_pop      = 0;
     exp_tx_pop      = 0;
     for (int p = 0; p < P; p++) begin
@@ -729,6 +805,16 @@ module tb_regs;
           if (m_pending) err = 1;
           else m_sh[a] = merge(m_sh[a], pwdata, pstrb, regs[a].mask);
         end
+        "W1C": begin
+          bit [31:0] ones = merge(32'd0, pwdata, pstrb, 32'hFFFF_FFFF);
+          if (regs[a].name == "IRQ_STATUS") m_irq_clear = ones;
+          else m_fifo_clear = ones;
+        end
+        "RW": begin
+          if (regs[a].name == "IRQ_ENABLE")
+            m_irq_enable = merge(m_irq_enable, pwdata, pstrb, regs[a].mask);
+          else m_fifo_enable = merge(m_fifo_enable, pwdata, pstrb, regs[a].mask & fifo_port_mask());
+        end
         default: begin
           if (regs[a].name == "COMMIT" && pstrb[0] && pwdata[0]) begin
             if (m_pending) begin
@@ -736,6 +822,7 @@ module tb_regs;
             end else begin
               int bad = first_range_failure();
               m_refused = bad >= 0;
+              if (bad >= 0) m_irq_raw = put(m_irq_raw, "IRQ_STATUS", "COMMIT_REFUSED", 1);
               if (bad >= 0) commits_refused++;
               m_applied = 0;
               m_pending = bad < 0;
@@ -764,11 +851,14 @@ module tb_regs;
     if (cycle > WATCHDOG) $fatal(1, "tb_regs: watchdog expired at cycle %0d", cycle);
     if (rst) begin
       if (pready !== 1'b0) model_error("pready high during reset");
+      if (in_reset && irq !== 1'b0) model_error("irq high after a reset edge");
+      in_reset = 1'b1;
       model_reset();
     end else begin
       bit access;
       bit apply;
-      access = psel && penable;
+      in_reset = 1'b0;
+      access   = psel && penable;
 
       // Compare the outputs of the cycle that ends here
       check_outputs();
@@ -781,6 +871,13 @@ module tb_regs;
                     exp_tx_pop
                     ));
       end
+
+      // Evaluate the interrupt sources before the access and the epoch act
+      irq_sources();
+      m_irq = |(m_irq_status & m_irq_enable) || |(m_fifo_status & m_fifo_enable);
+      m_irq_clear = 0;
+      m_fifo_clear = 0;
+      if (m_irq) irq_cycles++;
 
       // Sample the setup phase
       if (psel && !penable) begin
@@ -811,6 +908,10 @@ module tb_regs;
         build_exp_cfg();
       end
       if (m_step_pulse) steps_seen++;
+
+      // Update the sticky status, set after clear
+      m_irq_status  = (m_irq_status & ~m_irq_clear) | m_irq_raw;
+      m_fifo_status = (m_fifo_status & ~m_fifo_clear) | m_fifo_raw;
 
       // Counters
       for (int p = 0; p < P; p++) begin
@@ -877,6 +978,7 @@ module tb_regs;
       sts_locked      <= 1'($urandom);
       sts_aligned     <= 1'($urandom);
       sts_ref_ok      <= 1'($urandom);
+      sts_ffw_wait    <= 1'($urandom);
       sts_ffw         <= {8'($urandom), 32'($urandom)};
       sts_trim        <= {8'($urandom), 32'($urandom)};
       sts_phase_err   <= $urandom;
@@ -917,6 +1019,8 @@ module tb_regs;
     @(negedge clk);
     penable = 1'b1;
     if (epoch_in_access) epoch = 1'b1;
+    if (|exch_inc_in_access) cnt_inc_exch = exch_inc_in_access;
+    if (|port_inc_in_access) cnt_inc_port = port_inc_in_access;
     @(posedge clk);
     rdata = prdata;
     err   = pslverr;
@@ -1085,9 +1189,14 @@ module tb_regs;
   task automatic test_reset();
     $display("tb_regs: reset values");
     foreach (regs[a]) begin
-      read_expect(a, regs[a].access == "WO" ? 32'd0 : regs[a].reset, $sformatf(
-                  "reset %s", regs[a].name));
+      bit [31:0] value = regs[a].access == "WO" ? 32'd0 : regs[a].reset;
+
+      // Level sources set their status bits in the first cycle after reset
+      if (regs[a].name inside {"IRQ_STATUS", "IRQ_RAW", "IRQ_FIFO_STATUS", "IRQ_FIFO_RAW"})
+        value = expected_read(a);
+      read_expect(a, value, $sformatf("reset %s", regs[a].name));
     end
+    check(irq == 1'b0, "irq low after reset");
     check(cfg_ref_port == 0 && cfg_dgl_win == 16 && cfg_pps_width == 24'h030000 && cfg_gen == 0,
           "active outputs hold the reset values");
   endtask
@@ -1418,8 +1527,9 @@ module tb_regs;
       end
       epoch_in_access = 0;
       if (n % 1000 == 999) begin
-        $display("tb_regs: %0d transfers, %0d commits applied, %0d refused, %0d steps, %0d pops",
-                 n + 1, commits_applied, commits_refused, steps_seen, pops_seen);
+        $display(
+            "tb_regs: %0d transfers, %0d commits applied, %0d refused, %0d steps, %0d pops, %0d irq cycles",
+            n + 1, commits_applied, commits_refused, steps_seen, pops_seen, irq_cycles);
       end
     end
     fifo_traffic = 0;
@@ -1433,6 +1543,7 @@ module tb_regs;
     sts_locked      = 1'b0;
     sts_aligned     = 1'b0;
     sts_ref_ok      = 1'b0;
+    sts_ffw_wait    = 1'b0;
     sts_ffw         = '0;
     sts_trim        = '0;
     sts_phase_err   = '0;
@@ -1471,6 +1582,390 @@ module tb_regs;
     test_reset();
   endtask
 
+
+  //--------------------------------------------------------------------------
+  // Interrupts
+  //--------------------------------------------------------------------------
+
+  typedef struct {
+    string status;
+    string enable;
+    string field;
+    int    port;
+    bit    level;
+  } source_t;
+
+  source_t            sources            [$];
+
+  // Pulses on the counter increments in the access phase of the next transfer
+  bit      [16*P-1:0] port_inc_in_access;
+  bit      [     7:0] exch_inc_in_access;
+
+  function automatic void add_source(string status, string field, int port, bit level);
+    source_t src;
+    src.status = status;
+    src.enable = status == "IRQ_STATUS" ? "IRQ_ENABLE" : "IRQ_FIFO_ENABLE";
+    src.field  = field;
+    src.port   = port;
+    src.level  = level;
+    sources.push_back(src);
+  endfunction
+
+  function automatic bit [31:0] source_bit(source_t src);
+    int fi = find_field(src.status, src.field);
+    return 32'(1) << (fields[fi].lsb + src.port);
+  endfunction
+
+  function automatic string source_name(source_t src);
+    if (src.status == "IRQ_STATUS") return src.field;
+    return $sformatf("%s port %0d", src.field, src.port);
+  endfunction
+
+  function automatic int reference_port();
+    return int'(act_field("REF_PORT", "PORT"));
+  endfunction
+
+  // Drive one source from the next falling edge and return in its first
+  // cycle. Event sources last one cycle.
+  task automatic raise_source(source_t src);
+    int k;
+    @(negedge clk);
+
+    // Records reach the FIFO level one cycle after the push
+    if (src.field inside {"RX_NONEMPTY", "TX_NONEMPTY"}) begin
+      if (src.field == "RX_NONEMPTY") rxq[src.port].push_back(random_record());
+      else txq[src.port].push_back(random_record());
+      @(negedge clk);
+      return;
+    end
+    case (src.field)
+      "LOCK":           sts_locked = 1'b1;
+      "UNLOCK":         sts_locked = 1'b0;
+      "ALIGN":          sts_aligned = 1'b1;
+      "UNALIGN":        sts_aligned = 1'b0;
+      "HOLDOVER":       sts_servo_state = 3'd3;
+      "HOLDOVER_EXIT":  sts_servo_state = 3'd2;
+      "COMMIT_APPLIED": epoch = 1'b1;
+      "STALE_FUP", "STALE_DRESP", "GAP", "DLY_OUTLIER", "OFS_OUTLIER": begin
+        case (src.field)
+          "STALE_FUP": k = 1;
+          "STALE_DRESP": k = 2;
+          "GAP": k = 3;
+          "DLY_OUTLIER": k = 4;
+          default: k = 5;
+        endcase
+        cnt_inc_exch[k] = 1'b1;
+      end
+      "FFW_WAIT": begin
+        epoch        = 1'b1;
+        sts_ffw_wait = 1'b1;
+      end
+      "REF_RANGE":      sts_in_range[reference_port()] = 1'b0;
+      "RX_OVERFLOW":    cnt_inc_port[16*src.port+1] = 1'b1;
+      "TX_OVERFLOW":    cnt_inc_port[16*src.port+10] = 1'b1;
+      default:          $fatal(1, "tb_regs: no way to raise %s", src.field);
+    endcase
+    fork
+      begin
+        @(negedge clk);
+        epoch        = 1'b0;
+        sts_ffw_wait = 1'b0;
+      end
+    join_none
+  endtask
+
+  // Remove a level source, popping a record through the window
+  task automatic drop_source(source_t src);
+    bit [31:0] d;
+    bit        e;
+    case (src.field)
+      "REF_RANGE": begin
+        @(negedge clk);
+        sts_in_range = '1;
+      end
+      "RX_NONEMPTY": apb_read(addr_of("RXREC", src.port, 3), d, e);
+      "TX_NONEMPTY": apb_read(addr_of("TXREC", src.port, 3), d, e);
+      default: ;
+    endcase
+    wait_idle(2);
+  endtask
+
+  // Put the edge sources at the level before their event
+  task automatic prime_source(source_t src);
+    @(negedge clk);
+    case (src.field)
+      "LOCK": sts_locked = 1'b0;
+      "UNLOCK": sts_locked = 1'b1;
+      "ALIGN": sts_aligned = 1'b0;
+      "UNALIGN": sts_aligned = 1'b1;
+      "HOLDOVER": sts_servo_state = 3'd2;
+      "HOLDOVER_EXIT": sts_servo_state = 3'd3;
+      default: ;
+    endcase
+  endtask
+
+  task automatic quiet_sources();
+    @(negedge clk);
+    sts_locked      = 1'b0;
+    sts_aligned     = 1'b0;
+    sts_servo_state = 3'd2;
+    sts_in_range    = '1;
+    sts_ffw_wait    = 1'b0;
+    cnt_inc_exch    = '0;
+    cnt_inc_port    = '0;
+  endtask
+
+  task automatic clear_irq_all();
+    bit e;
+    apb_write(addr_of("IRQ_STATUS"), 32'hFFFF_FFFF, e);
+    apb_write(addr_of("IRQ_FIFO_STATUS"), 32'hFFFF_FFFF, e);
+  endtask
+
+  task automatic set_enables(bit [31:0] global_bits, bit [31:0] fifo_bits);
+    bit e;
+    apb_write(addr_of("IRQ_ENABLE"), global_bits, e);
+    check(!e, "IRQ_ENABLE write accepted");
+    apb_write(addr_of("IRQ_FIFO_ENABLE"), fifo_bits, e);
+    check(!e, "IRQ_FIFO_ENABLE write accepted");
+  endtask
+
+  // Sample irq at the next rising edges, one bit per edge
+  task automatic sample_irq(int n, output bit [7:0] seen);
+    seen = 0;
+    for (int i = 0; i < n; i++) begin
+      @(posedge clk);
+      seen[i] = irq;
+    end
+  endtask
+
+  // Raise a commit source, which needs transfers around it
+  task automatic raise_commit(bit refuse);
+    bit e;
+    if (refuse) begin
+      int        fi = ranged_fields[0];
+      int        a = ranged_addrs[0];
+      bit [31:0] old = m_sh[a];
+      apb_write(a, set_field(old, fi, random_bad(fi)), e);
+      commit(1'b0, e);
+      apb_write(a, old, e);
+    end else begin
+      load_valid_shadow();
+      commit(1'b0, e);
+      check(!e && m_pending, "commit accepted for the interrupt");
+      raise_source(sources[find_source("COMMIT_APPLIED")]);
+    end
+  endtask
+
+  function automatic int find_source(string field, int port = 0);
+    foreach (sources[i]) if (sources[i].field == field && sources[i].port == port) return i;
+    $fatal(1, "tb_regs: no source %s", field);
+    return -1;
+  endfunction
+
+  task automatic raise_any(source_t src);
+    if (src.field == "COMMIT_APPLIED") raise_commit(1'b0);
+    else if (src.field == "COMMIT_REFUSED") raise_commit(1'b1);
+    else raise_source(src);
+  endtask
+
+  task automatic test_irq_sources();
+    bit [ 7:0] seen;
+    bit [31:0] all_global = regs[addr_of("IRQ_ENABLE")].mask;
+    bit [31:0] all_fifo = regs[addr_of("IRQ_FIFO_ENABLE")].mask & fifo_port_mask();
+    $display("tb_regs: interrupt sources, masking, clearing and irq timing");
+    hold_fifos = 1;
+    quiet_sources();
+    set_enables(0, 0);
+    clear_irq_all();
+    read_expect(addr_of("IRQ_STATUS"), 32'd0, "quiet status");
+    read_expect(addr_of("IRQ_FIFO_STATUS"), 32'd0, "quiet FIFO status");
+
+    foreach (sources[i]) begin
+      source_t        src = sources[i];
+      bit             is_global = src.status == "IRQ_STATUS";
+      bit      [31:0] b = source_bit(src);
+      bit      [31:0] other_global = is_global ? all_global & ~b : all_global;
+      bit      [31:0] other_fifo = is_global ? all_fifo : all_fifo & ~b;
+      string          name = source_name(src);
+      int             sa = addr_of(src.status);
+      int             ea = addr_of(src.enable);
+      int             ra = addr_of(is_global ? "IRQ_RAW" : "IRQ_FIFO_RAW");
+      bit             timed = src.field != "COMMIT_REFUSED";
+
+      // Check masking with every other bit enabled
+      prime_source(src);
+      wait_idle(2);
+      clear_irq_all();
+      set_enables(other_global, other_fifo);
+      raise_any(src);
+      sample_irq(6, seen);
+      check(seen[5:0] == 0, $sformatf("%s: irq low while its enable is clear", name));
+      read_expect(sa, b, $sformatf("%s: status bit set", name));
+      read_expect(ra, src.level ? b : 32'd0, $sformatf("%s: raw source", name));
+      read_expect(is_global ? addr_of("IRQ_FIFO_STATUS") : addr_of("IRQ_STATUS"), 32'd0, $sformatf(
+                  "%s: other status register untouched", name));
+
+      // Enable the bit, and irq rises in the second cycle after the write
+      write_expect(is_global ? addr_of("IRQ_FIFO_ENABLE") : addr_of("IRQ_ENABLE"), 32'd0, 1'b0,
+                   "other enables off");
+      write_expect(ea, b, 1'b0, $sformatf("%s: enable", name));
+      sample_irq(3, seen);
+      check(seen[2:0] == 3'b110, $sformatf("%s: irq after the enable write %b", name, seen[2:0]));
+
+      // Clear the other bits, and this one stays
+      write_expect(sa, ~b, 1'b0, $sformatf("%s: clear of other bits", name));
+      read_expect(sa, b, $sformatf("%s: status kept", name));
+      check(irq, $sformatf("%s: irq kept", name));
+
+      // Clear a level source while it is active, and it sets again
+      if (src.level) begin
+        write_expect(sa, b, 1'b0, $sformatf("%s: clear while active", name));
+        read_expect(sa, b, $sformatf("%s: level source sets again", name));
+        drop_source(src);
+        read_expect(ra, 32'd0, $sformatf("%s: raw source gone", name));
+      end
+
+      // Clear the bit, and irq falls in the second cycle after the write
+      write_expect(sa, b, 1'b0, $sformatf("%s: write one to clear", name));
+      sample_irq(3, seen);
+      check(seen[2:0] == 3'b001, $sformatf("%s: irq after the clear %b", name, seen[2:0]));
+      read_expect(sa, 32'd0, $sformatf("%s: status cleared", name));
+
+      // Time irq from the source cycle with the enable set
+      if (timed) begin
+        prime_source(src);
+        wait_idle(2);
+        clear_irq_all();
+        if (src.field == "COMMIT_APPLIED") begin
+          bit e;
+          load_valid_shadow();
+          commit(1'b0, e);
+        end
+        raise_source(src);
+        sample_irq(4, seen);
+        check(seen[3:0] == 4'b1100, $sformatf("%s: irq from the source cycle %b", name, seen[3:0]));
+        if (src.level) drop_source(src);
+        clear_irq_all();
+        sample_irq(3, seen);
+        check(seen[2] == 1'b0, $sformatf("%s: irq low after the final clear", name));
+      end
+
+      set_enables(0, 0);
+      quiet_sources();
+      wait_idle(2);
+      clear_irq_all();
+    end
+    hold_fifos = 0;
+  endtask
+
+  task automatic test_irq_special();
+    bit [31:0] d;
+    bit [ 7:0] seen;
+    bit        e;
+    int        sa = addr_of("IRQ_STATUS");
+    int        fa = addr_of("IRQ_FIFO_STATUS");
+    bit [31:0] gap = source_bit(sources[find_source("GAP")]);
+    bit [31:0] applied = source_bit(sources[find_source("COMMIT_APPLIED")]);
+    bit [31:0] ffw = source_bit(sources[find_source("FFW_WAIT")]);
+    bit [31:0] range = source_bit(sources[find_source("REF_RANGE")]);
+    bit [31:0] switchover = 32'(1) << fields[find_field("IRQ_STATUS", "SWITCHOVER")].lsb;
+    $display("tb_regs: interrupt set and clear in one cycle, reserved and qualified sources");
+    hold_fifos = 1;
+    quiet_sources();
+    clear_irq_all();
+
+    // Collide a set with its clear, where the set wins and irq stays high
+    set_enables(gap, 0);
+    @(negedge clk);
+    cnt_inc_exch[3] = 1'b1;
+    wait_idle(3);
+    check(irq, "irq high before the collision");
+    exch_inc_in_access = 8'h08;
+    write_expect(sa, gap, 1'b0, "clear of GAP while GAP fires");
+    exch_inc_in_access = 0;
+    sample_irq(4, seen);
+    check(seen[3:0] == 4'hF, $sformatf("irq stays high through the collision %b", seen[3:0]));
+    read_expect(sa, gap, "GAP kept by the collision");
+    write_expect(sa, gap, 1'b0, "plain clear of GAP");
+    read_expect(sa, 32'd0, "GAP cleared");
+
+    // Collide an overflow with its clear on every port
+    for (int p = 0; p < P; p++) begin
+      bit [31:0] ov = source_bit(sources[find_source("TX_OVERFLOW", p)]);
+      port_inc_in_access = 0;
+      port_inc_in_access[16*p+10] = 1'b1;
+      write_expect(fa, ov, 1'b0, "clear of TX_OVERFLOW while it fires");
+      port_inc_in_access = 0;
+      read_expect(fa, ov, $sformatf("TX_OVERFLOW port %0d kept by the collision", p));
+      write_expect(fa, ov, 1'b0, "plain clear of TX_OVERFLOW");
+      read_expect(fa, 32'd0, "TX_OVERFLOW cleared");
+    end
+
+    // Apply a commit in the access cycle of its clear
+    load_valid_shadow();
+    commit(1'b0, e);
+    epoch_in_access = 1'b1;
+    write_expect(sa, applied, 1'b0, "clear of COMMIT_APPLIED at the epoch");
+    epoch_in_access = 1'b0;
+    read_expect(sa, applied, "COMMIT_APPLIED kept by the collision");
+    write_expect(sa, applied, 1'b0, "plain clear of COMMIT_APPLIED");
+    read_expect(sa, 32'd0, "COMMIT_APPLIED cleared");
+
+    // Check that FFW_WAIT needs both the epoch and the wait
+    @(negedge clk);
+    sts_ffw_wait = 1'b1;
+    wait_idle(4);
+    @(negedge clk);
+    sts_ffw_wait = 1'b0;
+    pulse_epoch();
+    wait_idle(2);
+    read_expect(sa, 32'd0, "no FFW_WAIT without an epoch or without a wait");
+    raise_source(sources[find_source("FFW_WAIT")]);
+    wait_idle(2);
+    read_expect(sa, ffw, "FFW_WAIT at the epoch");
+    clear_irq_all();
+
+    // Check that only the reference port sets REF_RANGE
+    for (int p = 0; p < P; p++) begin
+      @(negedge clk);
+      sts_in_range    = '1;
+      sts_in_range[p] = 1'b0;
+      wait_idle(2);
+      clear_irq_all();
+      read_expect(sa, p == reference_port() ? range : 32'd0, $sformatf(
+                  "REF_RANGE with port %0d out of range, reference %0d", p, reference_port()));
+    end
+    quiet_sources();
+    wait_idle(2);
+    clear_irq_all();
+
+    // Check the reserved switchover bit
+    set_enables(switchover, 0);
+    read_expect(addr_of("IRQ_ENABLE"), switchover, "switchover enable kept");
+    sample_irq(8, seen);
+    check(seen == 0, "no switchover interrupt");
+    read_expect(sa, 32'd0, "switchover status stays clear");
+
+    // Write enables with strobes and with absent ports
+    apb_write(addr_of("IRQ_ENABLE"), 32'hFFFF_FFFF, e, 4'b0010);
+    read_expect(addr_of("IRQ_ENABLE"), switchover | 32'h0000_FF00, "IRQ_ENABLE byte 1 only");
+    apb_write(addr_of("IRQ_FIFO_ENABLE"), 32'hFFFF_FFFF, e);
+    read_expect(addr_of("IRQ_FIFO_ENABLE"), fifo_port_mask(), "IRQ_FIFO_ENABLE bits of the ports");
+    set_enables(0, 0);
+
+    // Clear byte 0 only
+    @(negedge clk);
+    cnt_inc_exch = 8'h3E;
+    @(negedge clk);
+    cnt_inc_exch = 8'h00;
+    wait_idle(2);
+    d = m_irq_status;
+    apb_write(sa, 32'hFFFF_FFFF, e, 4'b0001);
+    read_expect(sa, d & 32'hFFFF_FF00, "strobed clear of byte 0");
+    clear_irq_all();
+    hold_fifos = 0;
+  endtask
+
   //--------------------------------------------------------------------------
   // Sequence
   //--------------------------------------------------------------------------
@@ -1497,6 +1992,17 @@ module tb_regs;
         end
       end
     end
+    foreach (fields[i]) begin
+      if (fields[i].reg_name == "IRQ_STATUS" && fields[i].field != "SWITCHOVER")
+        add_source("IRQ_STATUS", fields[i].field, 0, fields[i].field == "REF_RANGE");
+    end
+    foreach (fields[i]) begin
+      if (fields[i].reg_name == "IRQ_FIFO_STATUS") begin
+        for (int p = 0; p < P; p++)
+        add_source("IRQ_FIFO_STATUS", fields[i].field, p,
+                   fields[i].field inside {"RX_NONEMPTY", "TX_NONEMPTY"});
+      end
+    end
     $display(
         "tb_regs: %0d fields, %0d addresses, %0d shadow registers, %0d refusable ranged fields",
         fields.size(), regs.size(), sh_addrs.size(), ranged_fields.size());
@@ -1515,6 +2021,8 @@ module tb_regs;
     test_counters();
     test_records();
     test_snapshot();
+    test_irq_sources();
+    test_irq_special();
     test_random(6000);
     test_core_reset();
 
