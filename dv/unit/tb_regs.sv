@@ -1197,7 +1197,7 @@ module tb_regs;
       read_expect(a, value, $sformatf("reset %s", regs[a].name));
     end
     check(irq == 1'b0, "irq low after reset");
-    check(cfg_ref_port == 0 && cfg_dgl_win == 16 && cfg_pps_width == 24'h030000 && cfg_gen == 0,
+    check(cfg_ref_port == 0 && cfg_dgl_win == 1024 && cfg_pps_width == 24'h030000 && cfg_gen == 0,
           "active outputs hold the reset values");
   endtask
 
