@@ -927,6 +927,20 @@ module tb_ddmtd;
     wait_cycle(RUN_CYC);
     check(!stopped_l[3], "restarted RX clock clears stopped");
 
+    // End the short subset here, before the N=14 and N=16 results
+    if ($test$plusargs("short")) begin
+      check(false_stop == 0, $sformatf("no running port flagged as stopped (%0d cycles)",
+                                       false_stop));
+      check(gray_errors == 0, $sformatf(
+            "gray_rise and gray_fall follow the core cycle (%0d mismatches)", gray_errors));
+      check(ts_bad[0] == 0, $sformatf(
+            "every merged timestamp has its tag, generation and cycle (%0d bad)", ts_bad[0]));
+      $display("tb_ddmtd: short subset, simulated %0.3f ms", real'($time) / 1.0e12);
+      $display("tb_ddmtd: %0d passed, %0d failed", passed, failed);
+      if (failed != 0) $fatal(1, "tb_ddmtd: failures");
+      $finish;
+    end
+
     // Helper reset alone
     wait_cycle(HRST_CYC);
     @(posedge hclk10) hrst10 <= 1'b1;

@@ -973,6 +973,25 @@ module tb_exch;
     expect_counts("big offsets", 0, 0, 0, 0, 0, 0, 0, 3);
   endtask
 
+  // Fields are unsigned, so a wire ns above 2^31 is still exact
+  task automatic case_wide_ns();
+    start_case("nanoseconds fields above 2^31");
+    // t1.ns = 3.25e9 two seconds before t2 gives ms = -1.25 s
+    seq_sync = seq_sync + 16'd1;
+    put_rx(ref_port(), rec_rx(
+           `MTO_MSG_SYNC, seq_sync, {48'd350, 32'd3250000000}, {48'd352, 30'd0, 16'd0}, 0));
+    drain();
+    check(!sts_ofs_big && last_ofs() == -1250000000 * NS - m_mpd_f + 213000, $sformatf(
+          "offset with t1.ns = 3.25e9 %0d", last_ofs()));
+    // t4.ns = 3.0e9 two seconds before t3 gives sm = +1 s
+    seq_dreq = seq_dreq + 16'd1;
+    put_tx(ref_port(), rec_tx(seq_dreq, {48'd360, 30'd0, 16'd0}));
+    wait_cycles(10);
+    put_rx(ref_port(), rec_rx(`MTO_MSG_DELAY_RESP, seq_dreq, {48'd358, 32'd3000000000}, 94'd0, 0));
+    drain();
+    check(delta(7) == 1, "wide nanoseconds give one offset");
+  endtask
+
   task automatic case_filter_recursion();
     start_case("delay filter recursion");
     cfg_dly_filt = 4'd3;
@@ -1132,6 +1151,26 @@ module tb_exch;
     expect_counts("changes", 0, 1, 0, 0, 0, 0, 0, 2);
   endtask
 
+  // Move the generation change across every stage a Sync pair can be in
+  task automatic case_change_sweep();
+    logic [31:0] mpd_before;
+    start_case("generation change at each pipeline stage");
+    for (int d = 1; d <= 10; d++) begin
+      seq_sync = seq_sync + 16'd1;
+      put_rx(ref_port(), rec_rx(`MTO_MSG_SYNC, seq_sync, wts(q_of(900 + d, 0)),
+                                ts94(q_of(900 + d, 0) + 1500 * NS), 0));
+      wait_cycles(d);
+      commit();
+      drain();
+      // A Sync pair cut off by the change leaves no ms for the delay pair
+      mpd_before = sts_mpd;
+      delay_pair(q_of(900 + d, 100000), 0, 1000 * NS);
+      drain();
+      check(sts_mpd == mpd_before, $sformatf(
+            "change %0d cycles after the Sync leaves no delay sample", d));
+    end
+  endtask
+
   // Run random traffic against the model
 
   task automatic case_random(input int count);
@@ -1222,11 +1261,13 @@ module tb_exch;
     case_asym();
     case_second_boundary();
     case_big();
+    case_wide_ns();
     case_filter_recursion();
     case_outliers();
     case_other_ports();
     case_same_cycle();
     case_generation();
+    case_change_sweep();
     case_random(20000);
     drain();
     check(model_checks > 1000, $sformatf("model compared %0d active cycles", model_checks));
