@@ -1,0 +1,204 @@
+Marettimo-PTP implementation
+============================
+
+Marettimo-PTP is implemented with OpenROAD-flow-scripts (ORFS) in the ASAP7
+PDK. The core clock and every recovered RX clock run at 390.625 MHz (T =
+2.56 ns), and timing is signed off at the slow corner (SS, 0.63 V, 100 C)
+with RVT cells.
+
+Synthesis and timing
+--------------------
+
+Running synthesis
+~~~~~~~~~~~~~~~~~
+
+You synthesize the default build (``NUM_PORTS`` = 4, ``DDMTD_LOG2N`` = 14,
+``TS_FIFO_DEPTH`` = 16) and time it with::
+
+   make synth
+
+``FLOW_HOME`` must point to the ORFS ``flow`` directory. The target runs the
+ORFS synthesis step with ``syn/config.mk``, which reads the file lists of
+``rtl/mto.f`` through ``read_slang`` and maps the design to ASAP7 cells with
+the slow-corner libraries. OpenSTA then reads the netlist at the slow and
+fast corners with ``syn/mto.sdc`` and runs ``syn/sta.tcl``, which prints the
+summary as it goes. The target fails when a report is missing or a figure
+cannot be read. It is not part of CI because the default build takes about
+half an hour, most of it in ABC. Run only one synthesis at a time on a shared
+machine.
+
+You can synthesize another build by overriding the parameters and the build
+folder, for example::
+
+   make synth BUILD=build/synth/p1 MTO_NUM_PORTS=1 MTO_TS_FIFO_DEPTH=8
+
+The SDC counts the RX clocks from the ports, but ``ddmtd_log2n`` in the SDC
+must be changed by hand when ``DDMTD_LOG2N`` is not 14.
+
+Everything is written below ``build/synth``:
+
+==========================================  ==================================
+File                                        Contents
+==========================================  ==================================
+``results/asap7/mto/base/1_2_yosys.v``      Netlist
+``results/asap7/mto/base/1_synth.odb``      Database for floorplanning
+``reports/asap7/mto/base/synth_stat.txt``   Cells and area by type
+``orfs.log``, ``sta.log``                   Logs of the two steps
+``sta_summary.txt``                         The figures printed by the run
+``sta_setup_wc.rpt``                        10 worst setup paths of every
+                                            path group at the slow corner
+``sta_hold_wc.rpt``, ``sta_hold_bc.rpt``    10 worst hold and minimum-delay
+                                            paths of every path group
+``sta_gray_wc.rpt``, ``sta_gray_bc.rpt``    Gray copies into the RX
+                                            synchronizers
+``sta_sampler_wc.rpt``                      Clock pins to the DDMTD samplers
+``sta_half_cycle_wc.rpt``                   ``cnt_reg`` to ``gray_fall``
+``sta_check.rpt``                           Unclocked or unconstrained
+                                            points (empty when clean)
+==========================================  ==================================
+
+Clocks
+~~~~~~
+
+=============  ============  ==============================================
+Clock          Period (ps)   Port
+=============  ============  ==============================================
+``clk``        2560          ``clk``
+``rx_clk<p>``  2560          ``rx_clk[p]``, one clock for each port
+``hclk``       2560.156      ``hclk``, ``clk`` x (1 - 2^-14)
+=============  ============  ==============================================
+
+``hclk`` comes from the same oscillator as ``clk``, but the two have no
+common period, so they are timed as asynchronous clocks.
+
+Constraints
+~~~~~~~~~~~
+
+Every crossing between clocks goes through a wrapper of ``rtl/common`` or a
+Gray counter, so the SDC bounds these paths instead of cutting them. Note
+that ``set_clock_groups`` and clock-level false paths are not used, because
+in OpenSTA they override every ``set_max_delay`` on the same paths,
+including the DDMTD bounds. OpenSTA has no ``-datapath_only`` option, and
+``-ignore_clock_latency`` is used in its place.
+
+============================  ====================  ==========================
+Path                          Bound                 Reason
+============================  ====================  ==========================
+Between two clocks            max T and min 0,      Synchronizers accept any
+                              data path only        phase. The floor replaces
+                                                    the hold check.
+Gray pointers and counters    max T, data path      The sampled value is off
+                              only                  by one step at most.
+Clock pin to sampler D        max T/32, no hold     A clock sampled as data is
+                              check                 not a timing path, but the
+                                                    constant phase offset must
+                                                    stay small.
+Gray copies to RX sync        min T/32, max T/8     The copies change after the
+                                                    samplers can see the
+                                                    ``clk`` edge and within
+                                                    T/8 of it.
+``cnt_reg`` to ``gray_fall``  T/2                   Falling-edge copy, timed by
+                                                    the normal check.
+============================  ====================  ==========================
+
+The Gray pointers are those of every ``mto_async_fifo`` and the Gray counter
+is the RX cycle counter of ``mto_ddmtd_rxcnt``. The Gray copies are
+``gray_rise`` and ``gray_fall``, bounded up to the first flop of their
+synchronizers in every ``mto_rxts``. Each bound has a ``-comment`` that names it in the OpenSTA reports.
+
+Every data port is timed against its own clock with 640 ps (T/4) of
+external delay on each side. The minimum delay is 50 ps on inputs and 0 ps
+on outputs. Inputs are driven by ``BUFx2_ASAP7_75t_R`` and outputs see
+3.9 fF. ``link_up`` is asynchronous, and its ``clk`` budget only bounds the
+wire to its synchronizer.
+
+Resets before placement
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``rst``, ``hrst`` and ``rx_rst`` are synchronous and fan out to thousands of
+flops. They are buffered during placement, so before placement
+``syn/sta.tcl`` makes the reset port nets ideal and puts every path from a
+reset port into a path group of its own (``reset``). This group is reported
+on its own line and is not part of the per-clock figures. The buffers that
+ABC has already placed on the reset nets are still timed.
+
+Results
+~~~~~~~
+
+The default build was measured with ``make synth`` at commit ``1cc89e4``
+with the RTL of the working tree at the time of the run, before the one-step
+editor (``mto_txts_edit.v``) entered ``rtl/txts.f``. Every clock meets
+setup at the slow corner before placement. The netlist has ideal wires, so
+the margins will shrink after placement.
+
+=====================================  ==============================
+Figure                                 Value
+=====================================  ==============================
+Cells                                  387,441
+Flops (``DFFHQx4``, ``DFFLQx4``)       69,871
+Area                                   56,768 um2
+Flop area                              25,468 um2
+``fakeregfile_64x64`` macros           0
+Worst setup slack, ``clk``             690.4 ps
+Worst setup slack, ``hclk``            63.6 ps
+Worst setup slack, each ``rx_clk``     47.8 ps
+Worst setup slack, ``reset`` group     258.3 ps
+Worst minimum-delay slack, BC          -29.8 ps
+=====================================  ==============================
+
+The ``hclk`` and ``rx_clk`` figures are set by the sampler and Gray copy
+bounds, not by logic. The worst ``clk`` paths are:
+
+=====================  ========================  =========================  ==========
+Unit                   Start                     End                        Slack (ps)
+=====================  ========================  =========================  ==========
+``mto_tod``            ``p3_ns_reg[0]``          ``p4_sec_reg[47]``         690.4
+``mto_ddmtd_tracker``  ``phase[0]`` (port 1)     ``phase[42]`` (port 1)     721.7
+``mto_ddmtd_tracker``  ``rate[2]`` (port 2)      ``phase[45]`` (port 2)     736.6
+``mto_txts``           ``cap_ts_reg[0]``         ``sum_nsf_reg[44]``        749.3
+                       (port 1)                  (port 3)
+``mto_tod``            ``move_neg_reg[2]``       ``move_pp1_reg[44]``       753.7
+=====================  ========================  =========================  ==========
+
+The ``u_txts`` path crosses ports because Yosys merges the identical capture
+registers of the ports, which all take ``tod_la``.
+
+The only failing check is the minimum bound of the Gray copies at the fast
+corner. The clock-to-Q of ``gray_rise`` and ``gray_fall`` plus the reset
+gate is 57 ps, below the 80 ps floor and 7 ps of hold time, on every bit
+into every port. This is left to hold repair after clock tree synthesis,
+when the ``clk`` insertion delay to these registers also counts.
+
+Size for place and route
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The default build is about ten times the 40,000 cells that a place and
+route run can take, and one port alone does not fit either. A hierarchical synthesis
+of ``NUM_PORTS`` = 1 and ``TS_FIFO_DEPTH`` = 8, which already contains the
+one-step editor, gives these sizes:
+
+========================  =======
+Unit                      Cells
+========================  =======
+``mto_rxts`` (one port)   32,443
+``mto_txts`` (one port)   27,903
+``mto_tod``               23,663
+``mto_regs``              20,164
+``mto_servo``             17,454
+``mto_exch``              15,914
+``mto_ddmtd`` (one port)  14,189
+Top-level glue            2,160
+Total                     153,883
+========================  =======
+
+Place and route is therefore run unit by unit, with ``NUM_PORTS`` = 1 and
+``TS_FIFO_DEPTH`` = 8 so that the per-port units are as small as they get.
+Every unit fits on its own, but no two of the three largest fit together.
+Each run uses ``syn/config.mk`` with ``DESIGN_NAME`` set to the unit and only
+the parameters that unit has, and an SDC that keeps the clocks, port budget
+and bounds of ``syn/mto.sdc`` for the ports of that unit. Start with
+``mto_tod``, because it holds the worst ``clk`` path and has one clock.
+
+The Gray copies and the DDMTD samplers span ``mto_ddmtd`` and ``mto_rxts``,
+so their bounds become port budgets in the unit runs. They must be checked
+again on the assembled top level after clock tree synthesis.
