@@ -100,26 +100,30 @@ module mto_rxts #(
   wire                  event_msg;
   wire [ `MTO_PR_W-1:0] msg;
   /* verilator lint_off UNUSEDSIGNAL */
-  // The status code already covers these
+  // Outputs the RX path does not need
   wire                  ptp;
   wire                  fcs_ok;
   wire [          10:0] hdr_off;
+  wire                  one_step;
+  wire [          10:0] one_step_off;
   /* verilator lint_on UNUSEDSIGNAL */
 
   mto_ptp_parser u_parser (
-      .clk       (rx_clk),
-      .rst       (rx_rst),
-      .s_data    (s_rx_data),
-      .s_ctrl    (s_rx_ctrl),
-      .m_sof     (sof),
-      .m_sof_lane(sof_lane),
-      .m_eof     (eof),
-      .m_status  (status),
-      .m_ptp     (ptp),
-      .m_event   (event_msg),
-      .m_msg     (msg),
-      .m_fcs_ok  (fcs_ok),
-      .m_hdr_off (hdr_off)
+      .clk           (rx_clk),
+      .rst           (rx_rst),
+      .s_data        (s_rx_data),
+      .s_ctrl        (s_rx_ctrl),
+      .m_sof         (sof),
+      .m_sof_lane    (sof_lane),
+      .m_eof         (eof),
+      .m_status      (status),
+      .m_ptp         (ptp),
+      .m_event       (event_msg),
+      .m_msg         (msg),
+      .m_fcs_ok      (fcs_ok),
+      .m_hdr_off     (hdr_off),
+      .m_one_step    (one_step),
+      .m_one_step_off(one_step_off)
   );
 
   // Synchronize the Gray core-cycle counters bit by bit
@@ -145,12 +149,28 @@ module mto_rxts #(
     end
   endgenerate
 
-  // Number frames at SOF and track those still waiting for their end
-  reg  [TAG_W-1:0] frame_reg;
-  reg  [      1:0] pend_reg;
-  reg  [      1:0] pend_next;
-  wire             pend_any = (pend_reg != 2'd0);
-  wire [TAG_W-1:0] eof_frame = frame_reg - {{(TAG_W - 2) {1'b0}}, pend_reg};
+  // Take an SOF only when both crossings accept writes. A frame that starts
+  // in the flush after an RX reset would otherwise lose its item but keep its
+  // result, which the core side then counts as an orphan.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire sfd_s_ready;
+  wire res_s_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire sfd_s_flush;
+  wire res_s_flush;
+  wire sof_taken = sof && !sfd_s_flush && !res_s_flush;
+
+  // Number the taken frames and track every open frame, newest in bit 0.
+  // A frame that was not taken stays open, so that its end is not given to
+  // the frame after it.
+  reg [TAG_W-1:0] frame_reg;
+  reg [1:0] pend_reg;
+  reg [1:0] pend_next;
+  reg [1:0] taken_reg;
+  wire pend_any = (pend_reg != 2'd0);
+  wire oldest_taken = pend_reg[1] ? taken_reg[1] : taken_reg[0];
+  wire [1:0] taken_open = {1'b0, pend_any && taken_reg[0]} + {1'b0, pend_reg[1] && taken_reg[1]};
+  wire [TAG_W-1:0] eof_frame = frame_reg - {{(TAG_W - 2) {1'b0}}, taken_open};
 
   always @* begin
     pend_next = pend_reg;
@@ -167,9 +187,11 @@ module mto_rxts #(
     if (rx_rst) begin
       frame_reg <= {TAG_W{1'b0}};
       pend_reg  <= 2'd0;
+      taken_reg <= 2'b00;
     end else begin
-      frame_reg <= frame_reg + {{(TAG_W - 1) {1'b0}}, sof};
+      frame_reg <= frame_reg + {{(TAG_W - 1) {1'b0}}, sof_taken};
       pend_reg  <= pend_next;
+      if (sof) taken_reg <= {taken_reg[0], sof_taken};
     end
   end
 
@@ -186,7 +208,7 @@ module mto_rxts #(
     if (rx_rst) begin
       item_valid_reg <= 1'b0;
     end else begin
-      item_valid_reg <= sof;
+      item_valid_reg <= sof_taken;
     end
     item_frame_reg <= frame_reg;
     item_lane4_reg <= (sof_lane == 3'd4);
@@ -202,17 +224,11 @@ module mto_rxts #(
     end else begin
       res_in_valid_reg <= eof;
     end
-    if (eof) res_in_reg <= {eof_frame, pend_any, status, event_msg, msg};
+    if (eof) res_in_reg <= {eof_frame, pend_any && oldest_taken, status, event_msg, msg};
   end
 
   // Cross items and results into the core domain. A write is dropped while
   // its FIFO is not ready, which the checker allows only during a flush.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire              sfd_s_ready;
-  wire              sfd_s_flush;
-  wire              res_s_ready;
-  wire              res_s_flush;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire              sfd_m_valid;
   wire [ITEM_W-1:0] sfd_m_data;
   wire              sfd_m_flush;

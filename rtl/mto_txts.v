@@ -15,11 +15,8 @@ module mto_txts #(
     input  wire [ `MTO_GEN_W-1:0] tod_la_gen,
     input  wire [           31:0] cfg_tx_lat,
     input  wire [ `MTO_GEN_W-1:0] cfg_gen,
-    // Not used until the one-step editor joins the delay line
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire                   cfg_one_step_en,
     input  wire                   cfg_one_step_norec,
-    /* verilator lint_on UNUSEDSIGNAL */
     output wire                   m_rec_valid,
     output wire [ `MTO_TXR_W-1:0] m_rec,
     input  wire                   fifo_pop,
@@ -28,28 +25,11 @@ module mto_txts #(
     output wire [            3:0] cnt_inc
 );
 
-  localparam LAT = `MTO_TX_LAT;
-  localparam WORD_W = 72;
-  localparam [WORD_W-1:0] IDLE_WORD = {8'hFF, {8{`MTO_XGMII_IDLE}}};
   localparam NSF_W = `MTO_NS_W + `MTO_TFRAC_W;
   localparam OFS_W = 33;
   localparam [NSF_W:0] SECOND = 47'd1_000_000_000 << `MTO_TFRAC_W;
   localparam [OFS_W-1:0] LANE4_OFS = {{(OFS_W - 17) {1'b0}}, `MTO_LANE4_OFS};
   localparam SLOTS = 2;
-
-  // Delay every word by MTO_TX_LAT cycles
-  reg [WORD_W*LAT-1:0] line_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      line_reg <= {LAT{IDLE_WORD}};
-    end else begin
-      line_reg <= {line_reg[WORD_W*(LAT-1)-1:0], s_tx_ctrl, s_tx_data};
-    end
-  end
-
-  assign m_tx_data = line_reg[WORD_W*(LAT-1)+:64];
-  assign m_tx_ctrl = line_reg[WORD_W*(LAT-1)+64+:8];
 
   // Parse the input word
   wire                  sof;
@@ -64,21 +44,25 @@ module mto_txts #(
   wire                  fcs_ok;
   wire [          10:0] hdr_off;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire                  one_step;
+  wire [          10:0] one_step_off;
 
   mto_ptp_parser u_parser (
-      .clk       (clk),
-      .rst       (rst),
-      .s_data    (s_tx_data),
-      .s_ctrl    (s_tx_ctrl),
-      .m_sof     (sof),
-      .m_sof_lane(sof_lane),
-      .m_eof     (eof),
-      .m_status  (status),
-      .m_ptp     (ptp),
-      .m_event   (event_msg),
-      .m_msg     (msg),
-      .m_fcs_ok  (fcs_ok),
-      .m_hdr_off (hdr_off)
+      .clk           (clk),
+      .rst           (rst),
+      .s_data        (s_tx_data),
+      .s_ctrl        (s_tx_ctrl),
+      .m_sof         (sof),
+      .m_sof_lane    (sof_lane),
+      .m_eof         (eof),
+      .m_status      (status),
+      .m_ptp         (ptp),
+      .m_event       (event_msg),
+      .m_msg         (msg),
+      .m_fcs_ok      (fcs_ok),
+      .m_hdr_off     (hdr_off),
+      .m_one_step    (one_step),
+      .m_one_step_off(one_step_off)
   );
 
   // Allocate a frame slot at SOF and release it at EOF
@@ -176,11 +160,55 @@ module mto_txts #(
     end
   end
 
+  // Delay every word by MTO_TX_LAT cycles and edit one-step Syncs on the way
+  wire commit;
+
+  mto_txts_edit u_edit (
+      .clk            (clk),
+      .rst            (rst),
+      .s_data         (s_tx_data),
+      .s_ctrl         (s_tx_ctrl),
+      .s_sof          (sof),
+      .s_sof_lane4    (sof_lane == 3'd4),
+      .s_one_step     (one_step),
+      .s_one_step_off (one_step_off),
+      .s_one_step_corr(msg[`MTO_PR_CORR]),
+      .s_ts           (slot_ts_reg[slot_wr_reg-1'b1]),
+      .cfg_one_step_en(cfg_one_step_en),
+      .m_data         (m_tx_data),
+      .m_ctrl         (m_tx_ctrl),
+      .m_commit       (commit)
+  );
+
+  // Mark the slot of an edited frame whose record is suppressed
+  reg             norec_reg;
+  reg [SLOTS-1:0] slot_quiet_reg;
+
+  always @(posedge clk) begin
+    if (sof) begin
+      norec_reg <= cfg_one_step_norec;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      slot_quiet_reg <= {SLOTS{1'b0}};
+    end else begin
+      if (sof) begin
+        slot_quiet_reg[slot_wr_reg] <= 1'b0;
+      end
+      if (commit) begin
+        slot_quiet_reg[slot_wr_reg-1'b1] <= norec_reg;
+      end
+    end
+  end
+
   // Emit the record of an OK event message at its end
   reg rec_valid_reg;
   reg [`MTO_TXR_W-1:0] rec_reg;
   reg bad_reg;
-  wire rec_valid_next = eof && pend_any && (status == `MTO_PST_OK) && event_msg;
+  wire rec_valid_next = eof && pend_any && (status == `MTO_PST_OK) && event_msg &&
+      !slot_quiet_reg[slot_rd];
   wire bad_next = eof && ((status == `MTO_PST_BAD_FCS) || (status == `MTO_PST_ABORT) ||
       (status == `MTO_PST_RUNT) || (status == `MTO_PST_MALFORMED));
 

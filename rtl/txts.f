@@ -1,1 +1,2 @@
+rtl/mto_txts_edit.v
 rtl/mto_txts.v

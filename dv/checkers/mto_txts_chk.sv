@@ -5,40 +5,21 @@
 module mto_txts_chk (
     input logic                  clk,
     input logic                  rst,
-    input logic [          63:0] s_tx_data,
-    input logic [           7:0] s_tx_ctrl,
-    input logic [          63:0] m_tx_data,
-    input logic [           7:0] m_tx_ctrl,
     input logic [           1:0] pend_reg,
     input logic                  sof,
     input logic [           2:0] sof_lane,
     input logic                  m_rec_valid,
     input logic [`MTO_TXR_W-1:0] m_rec,
     input logic [ `MTO_TS_W-1:0] wrap_ts,
-    input logic                  sum_valid_reg
+    input logic                  sum_valid_reg,
+    input logic                  commit,
+    input logic                  norec_reg,
+    input logic                  eof,
+    input logic [`MTO_PST_W-1:0] status,
+    input logic                  event_msg,
+    input logic                  rec_valid_next,
+    input logic [           1:0] slot_quiet_reg
 );
-
-  localparam int LAT = `MTO_TX_LAT;
-  localparam logic [71:0] IDLE_WORD = {8'hFF, {8{`MTO_XGMII_IDLE}}};
-
-  // Keep the input words and the cycles since the last reset
-  int unsigned settle_cnt;
-  logic [71:0] in_hist[LAT];
-
-  always_ff @(posedge clk) begin
-    if (rst) settle_cnt <= 0;
-    else if (settle_cnt < LAT) settle_cnt <= settle_cnt + 1;
-    in_hist[0] <= {s_tx_ctrl, s_tx_data};
-    for (int k = 1; k < LAT; k++) in_hist[k] <= in_hist[k-1];
-  end
-
-  // Every word leaves exactly MTO_TX_LAT cycles after it entered
-  a_latency :
-  assert property (@(posedge clk) disable iff (rst)
-      (settle_cnt == LAT) |-> ({m_tx_ctrl, m_tx_data} == in_hist[LAT-1]));
-
-  a_idle_in_reset :
-  assert property (@(posedge clk) rst |=> ({m_tx_ctrl, m_tx_data} == IDLE_WORD));
 
   // Open frames never exceed the two slots
   a_pend_range :
@@ -59,20 +40,223 @@ module mto_txts_chk (
   assert property (@(posedge clk) disable iff (rst)
       m_rec_valid |-> (rec_ts[`MTO_TS_NS] < 30'd1_000_000_000));
 
+  // The edited frame is still open when its commit marks the slot
+  a_commit_before_eof :
+  assert property (@(posedge clk) disable iff (rst) commit |-> (pend_reg != 2'd0));
+
+  // Only a commit with records switched off silences a slot
+  for (genvar k = 0; k < 2; k++) begin : g_quiet
+    a_quiet_from_commit :
+    assert property (@(posedge clk) disable iff (rst) ($rose(
+        slot_quiet_reg[k]
+    ) && !$past(
+        rst
+    )) |-> $past(
+        commit && norec_reg
+    ));
+  end
+
+  c_record_suppressed :
+  cover property (@(posedge clk) disable iff (rst)
+      eof && status == `MTO_PST_OK && event_msg && !rec_valid_next);
+
+endmodule
+
+module mto_txts_edit_chk (
+    input logic        clk,
+    input logic        rst,
+    input logic [63:0] s_data,
+    input logic [ 7:0] s_ctrl,
+    input logic        s_sof,
+    input logic [63:0] m_data,
+    input logic [ 7:0] m_ctrl,
+    input logic        s_one_step,
+    input logic [10:0] s_one_step_off,
+    input logic        take,
+    input logic        commit_now,
+    input logic        front_cand_reg,
+    input logic        front_open_reg,
+    input logic        sof_edit,
+    input logic        edit_active,
+    input logic        edit_hit,
+    input logic [11:0] edit_pos,
+    input logic [11:0] job_base_reg,
+    input logic        job_ipv4_reg,
+    input logic [11:0] patch_pos,
+    input logic [ 7:0] edit_lanes,
+    input logic [63:0] fcs_bits,
+    input logic        fix_fcs,
+    input logic        new_crc_valid,
+    input logic        crc_last,
+    input logic        orig_crc_valid
+);
+
+  localparam int LAT = `MTO_TX_LAT;
+  localparam int EDIT_TO_OUT = 4;
+  localparam int PATCH_LAST = 45;
+  localparam int ETH_PATCH_FIRST = 10;
+  localparam logic [71:0] IDLE_WORD = {8'hFF, {8{`MTO_XGMII_IDLE}}};
+
+  // The lookahead of the editor is worked out for this latency
+  initial assert (LAT == 13);
+
+  // Keep the input words, the lanes allowed to change and the cycles since the last reset
+  int unsigned settle_cnt;
+  logic [71:0] in_hist[LAT];
+  logic [7:0] edit_hist[EDIT_TO_OUT];
+  logic [7:0] fcs_lanes_reg;
+  logic [7:0] fcs_lanes;
+
+  always_comb begin
+    for (int k = 0; k < 8; k++) fcs_lanes[k] = (fcs_bits[8*k+:8] != 8'd0);
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) settle_cnt <= 0;
+    else if (settle_cnt < LAT) settle_cnt <= settle_cnt + 1;
+    in_hist[0] <= {s_ctrl, s_data};
+    for (int k = 1; k < LAT; k++) in_hist[k] <= in_hist[k-1];
+    edit_hist[0] <= edit_lanes;
+    for (int k = 1; k < EDIT_TO_OUT; k++) edit_hist[k] <= edit_hist[k-1];
+    fcs_lanes_reg <= fcs_lanes;
+  end
+
+  logic [71:0] in_word;
+  logic [ 7:0] changed;
+  logic [ 7:0] allowed;
+  assign in_word = in_hist[LAT-1];
+  assign allowed = edit_hist[EDIT_TO_OUT-1] | fcs_lanes_reg;
+
+  always_comb begin
+    for (int k = 0; k < 8; k++) changed[k] = (m_data[8*k+:8] != in_word[8*k+:8]);
+  end
+
+  // Every word leaves exactly MTO_TX_LAT cycles after it entered, and only
+  // the lanes of the edit and of the FCS can change
+  a_ctrl_latency :
+  assert property (@(posedge clk) disable iff (rst) (settle_cnt == LAT) |-> (m_ctrl == in_word[71:64]));
+
+  a_data_latency :
+  assert property (@(posedge clk) disable iff (rst)
+      (settle_cnt == LAT) |-> ((changed & ~allowed) == 8'd0));
+
+  a_idle_in_reset :
+  assert property (@(posedge clk) rst |=> ({m_ctrl, m_data} == IDLE_WORD));
+
+  // Frame numbers at stage 0 and at the edit stage, wider than the parity
+  // the design keeps
+  logic [7:0] front_frames;
+  logic [7:0] edit_frames;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      front_frames <= '0;
+      edit_frames  <= '0;
+    end else begin
+      front_frames <= front_frames + 8'(s_sof);
+      edit_frames  <= edit_frames + 8'(sof_edit);
+    end
+  end
+
+  // The header offset keeps the patch on four-octet chunks
+  a_hdr_aligned :
+  assert property (@(posedge clk) disable iff (rst) take |-> (s_one_step_off[1:0] == 2'd2));
+
+  // The decision comes before the first edited octet of the frame reaches
+  // the edit stage
+  function automatic logic reached(input logic [11:0] pos, input logic [11:0] base,
+                                   input logic ipv4);
+    return $signed(pos + 12'd7) >= $signed(base + (ipv4 ? 12'd0 : 12'(ETH_PATCH_FIRST)));
+  endfunction
+
+  logic same_frame;
+  logic patch_reached;
+  logic patch_reached_new;
+  assign same_frame = !sof_edit && (edit_frames == front_frames);
+  assign patch_reached = reached(edit_pos, job_base_reg, job_ipv4_reg);
+  assign patch_reached_new = reached(
+      edit_pos, {1'b0, s_one_step_off} - 12'd2, s_one_step_off > 11'd22
+  );
+
+  a_commit_in_time :
+  assert property (@(posedge clk) disable iff (rst)
+      !(front_cand_reg && front_open_reg && same_frame && edit_active && patch_reached));
+
+  a_strobe_before_patch :
+  assert property (@(posedge clk) disable iff (rst)
+      take |-> !(same_frame && edit_active && patch_reached_new));
+
+  // A new candidate never replaces the edit values of a frame whose next
+  // word still needs them
+  logic signed [11:0] patch_at;
+  assign patch_at = patch_pos;
+
+  a_job_stable :
+  assert property (@(posedge clk) disable iff (rst)
+      take |-> !(edit_hit && (patch_at + 12'sd8 <= PATCH_LAST)));
+
+  c_job_just_in_time :
+  cover property (@(posedge clk) disable iff (rst) take && edit_hit && (patch_at <= PATCH_LAST));
+
+  // The new CRC is ready when the word with the first FCS octet reaches the FCS stage
+  a_fcs_has_crc :
+  assert property (@(posedge clk) disable iff (rst) fix_fcs |-> new_crc_valid);
+
+  a_crc_order :
+  assert property (@(posedge clk) disable iff (rst) crc_last |-> ##2 orig_crc_valid);
+
+  c_commit :
+  cover property (@(posedge clk) disable iff (rst) commit_now);
+
+  c_fcs_fixed :
+  cover property (@(posedge clk) disable iff (rst) fix_fcs);
+
 endmodule
 
 bind mto_txts mto_txts_chk u_txts_chk (
-    .clk          (clk),
-    .rst          (rst),
-    .s_tx_data    (s_tx_data),
-    .s_tx_ctrl    (s_tx_ctrl),
-    .m_tx_data    (m_tx_data),
-    .m_tx_ctrl    (m_tx_ctrl),
-    .pend_reg     (pend_reg),
-    .sof          (sof),
-    .sof_lane     (sof_lane),
-    .m_rec_valid  (m_rec_valid),
-    .m_rec        (m_rec),
-    .wrap_ts      (wrap_ts),
-    .sum_valid_reg(sum_valid_reg)
+    .clk           (clk),
+    .rst           (rst),
+    .pend_reg      (pend_reg),
+    .sof           (sof),
+    .sof_lane      (sof_lane),
+    .m_rec_valid   (m_rec_valid),
+    .m_rec         (m_rec),
+    .wrap_ts       (wrap_ts),
+    .sum_valid_reg (sum_valid_reg),
+    .commit        (commit),
+    .norec_reg     (norec_reg),
+    .eof           (eof),
+    .status        (status),
+    .event_msg     (event_msg),
+    .rec_valid_next(rec_valid_next),
+    .slot_quiet_reg(slot_quiet_reg)
+);
+
+bind mto_txts_edit mto_txts_edit_chk u_txts_edit_chk (
+    .clk           (clk),
+    .rst           (rst),
+    .s_data        (s_data),
+    .s_ctrl        (s_ctrl),
+    .s_sof         (s_sof),
+    .m_data        (m_data),
+    .m_ctrl        (m_ctrl),
+    .s_one_step    (s_one_step),
+    .s_one_step_off(s_one_step_off),
+    .take          (take),
+    .commit_now    (commit_now),
+    .front_cand_reg(front_cand_reg),
+    .front_open_reg(front_open_reg),
+    .sof_edit      (sof_edit),
+    .edit_active   (edit_active),
+    .edit_hit      (edit_hit),
+    .edit_pos      (edit_pos),
+    .job_base_reg  (job_base_reg),
+    .job_ipv4_reg  (job_ipv4_reg),
+    .patch_pos     (patch_pos),
+    .edit_lanes    (edit_lanes),
+    .fcs_bits      (fcs_bits),
+    .fix_fcs       (fix_fcs),
+    .new_crc_valid (new_crc_valid),
+    .crc_last      (crc_last),
+    .orig_crc_valid(orig_crc_valid)
 );

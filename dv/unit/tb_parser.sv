@@ -273,13 +273,21 @@ module tb_parser;
   // XGMII stream
   // ---------------------------------------------------------------------
 
-  logic    [8:0] chars             [$];
-  int            sof_exp           [int];
-  expect_t       eof_exp           [int];
-  int            frames_sent = 0;
-  bit            open_frame = 1'b0;
-  int            open_data_end = 0;
-  expect_t       open_exp;
+  typedef struct {
+    logic [10:0] hdr_off;
+    logic [63:0] corr;
+    string       name;
+  } one_step_t;
+
+  logic      [8:0] chars               [$];
+  int              sof_exp             [int];
+  expect_t         eof_exp             [int];
+  one_step_t       one_step_exp        [int];
+  int              one_step_frames = 0;
+  int              frames_sent = 0;
+  bit              open_frame = 1'b0;
+  int              open_data_end = 0;
+  expect_t         open_exp;
 
   function automatic void push_idle(input int n);
     for (int i = 0; i < n; i++) chars.push_back({1'b1, `MTO_XGMII_IDLE});
@@ -339,6 +347,31 @@ module tb_parser;
         q.size() + 4
     );
     frames_sent++;
+
+    // One-step Sync flag, taken from the octets as they go on the wire
+    if (!w.pre_err) begin
+      logic [7:0] o[$] = q;
+      int end_at = data0 + ((w.err_pos >= 0) ? w.err_pos : q.size() + 4);
+      int word = (data0 + hdr_off + 15) / 8;
+      bit net;
+      for (int i = 0; i < 4; i++) o.push_back(fcs[8*i+:8]);
+      case (f.encap)
+        ENC_ETH: net = (f.vlans <= 2);
+        ENC_IPV4:
+        net = (f.vlans <= 2) && (f.ihl >= 5) && (f.ip_proto == 17) && !f.frag_mf &&
+            (f.frag_off == 0) && (f.udp_port == 319 || f.udp_port == 320);
+        default: net = 1'b0;
+      endcase
+      if (net && end_at >= 8 * (word + 1) && o[hdr_off][3:0] == 4'h0 &&
+          o[hdr_off+1][3:0] == 4'd2 && !o[hdr_off+6][1] && {o[hdr_off+2], o[hdr_off+3]} >= 16'd44)
+          begin
+        one_step_t t;
+        t.hdr_off = 11'(hdr_off);
+        t.corr = field_at(o, hdr_off + 8, 8);
+        t.name = e.name;
+        one_step_exp[word+EOF_LAT] = t;
+      end
+    end
 
     if (w.pre_err) begin
       chars.push_back({1'b1, `MTO_XGMII_TERM});
@@ -460,23 +493,27 @@ module tb_parser;
   logic [ `MTO_PR_W-1:0] m_msg;
   logic                  m_fcs_ok;
   logic [          10:0] m_hdr_off;
+  logic                  m_one_step;
+  logic [          10:0] m_one_step_off;
 
   always #(HALF) clk = ~clk;
 
   mto_ptp_parser u_dut (
-      .clk       (clk),
-      .rst       (rst),
-      .s_data    (s_data),
-      .s_ctrl    (s_ctrl),
-      .m_sof     (m_sof),
-      .m_sof_lane(m_sof_lane),
-      .m_eof     (m_eof),
-      .m_status  (m_status),
-      .m_ptp     (m_ptp),
-      .m_event   (m_event),
-      .m_msg     (m_msg),
-      .m_fcs_ok  (m_fcs_ok),
-      .m_hdr_off (m_hdr_off)
+      .clk           (clk),
+      .rst           (rst),
+      .s_data        (s_data),
+      .s_ctrl        (s_ctrl),
+      .m_sof         (m_sof),
+      .m_sof_lane    (m_sof_lane),
+      .m_eof         (m_eof),
+      .m_status      (m_status),
+      .m_ptp         (m_ptp),
+      .m_event       (m_event),
+      .m_msg         (m_msg),
+      .m_fcs_ok      (m_fcs_ok),
+      .m_hdr_off     (m_hdr_off),
+      .m_one_step    (m_one_step),
+      .m_one_step_off(m_one_step_off)
   );
 
   // CRC block on its own, as the one-step editor uses it
@@ -577,6 +614,15 @@ module tb_parser;
         check(m_sof_lane == 3'(sof_exp[c]), $sformatf("m_sof_lane at word %0d", c));
         sofs_seen++;
       end
+      check(m_one_step == one_step_exp.exists(c), $sformatf("m_one_step at word %0d", c));
+      if (m_one_step && one_step_exp.exists(c)) begin
+        one_step_t t;
+        t = one_step_exp[c];
+        one_step_frames++;
+        check(m_one_step_off == t.hdr_off, $sformatf(
+              "%s m_one_step_off %0d expected %0d", t.name, m_one_step_off, t.hdr_off));
+        check(m_msg[`MTO_PR_CORR] == t.corr, {t.name, " correctionField with m_one_step"});
+      end
       check(m_eof == eof_exp.exists(c), $sformatf("m_eof at word %0d", c));
       if (m_eof && eof_exp.exists(c)) begin
         e = eof_exp[c];
@@ -620,6 +666,7 @@ module tb_parser;
     push_idle(24);
     while (chars.size() % 8 != 0) push_idle(1);
     foreach (eof_exp[c]) if (c > last) last = c;
+    foreach (one_step_exp[c]) if (c > last) last = c;
     while (chars.size() != 0 || (cycle - 1 - word_base) <= last) @(posedge clk);
     repeat (2) @(posedge clk);
     $display("tb_parser: %-28s %5d frames, %0d passed, %0d failed", group, frames_sent, passed,
@@ -631,6 +678,7 @@ module tb_parser;
     @(negedge clk);
     sof_exp.delete();
     eof_exp.delete();
+    one_step_exp.delete();
     word_base = cycle;
   endtask
 
@@ -739,6 +787,18 @@ module tb_parser;
         f.keep = keep;
         send(f, plain_wire(lane), "truncated ptp");
       end
+      for (int keep = 12; keep < 26; keep++) begin
+        f = ptp_frame(keep % 2 ? ENC_IPV4 : ENC_ETH, keep % 3, 4'h0);
+        f.flags[`MTO_FLAG_TWO_STEP] = 1'b0;
+        f.keep = keep;
+        f.no_pad = 1'b1;
+        send(f, plain_wire(lane), "one-step sync cut short");
+        f = ptp_frame(keep % 2 ? ENC_ETH : ENC_IPV4, keep % 3, 4'h0);
+        f.flags[`MTO_FLAG_TWO_STEP] = 1'b0;
+        w = plain_wire(lane);
+        w.err_pos = f.encap == ENC_ETH ? keep + 14 : keep + 42;
+        send(f, w, "one-step sync with error");
+      end
       f = ptp_frame(ENC_ETH, 0, 4'h8);
       f.len_short = 11;
       send(f, plain_wire(lane), "short messageLength");
@@ -778,6 +838,8 @@ module tb_parser;
     drain("random");
 
     check(sofs_seen == eofs_seen, "every start has an end");
+    check(one_step_frames > 100, $sformatf("%0d one-step Sync flags seen", one_step_frames));
+    $display("tb_parser: one-step Sync flags %0d", one_step_frames);
     $display(
         "tb_parser: status OK %0d, NOT_PTP %0d, BAD_FCS %0d, ABORT %0d, RUNT %0d, MALFORMED %0d",
         status_count[0], status_count[1], status_count[2], status_count[3], status_count[4],

@@ -12,8 +12,13 @@ module tb_txts;
   localparam longint TOD_INC = 167772;
   localparam longint TOD_BLOCK = 1700;
   localparam longint LANE4_OFS = 83886;
-  localparam int MAX_CYCLES = 400000;
+  localparam int MAX_CYCLES = 800000;
   localparam int MAX_FAIL = 20;
+
+  localparam int ENC_ETH = 0;
+  localparam int ENC_IPV4 = 1;
+  localparam int ENC_IPV6 = 2;
+  localparam int ENC_OTHER = 3;
 
   typedef enum int {
     K_EVENT,
@@ -21,15 +26,41 @@ module tb_txts;
     K_NOT_PTP,
     K_BAD_FCS,
     K_RUNT,
-    K_ABORT
+    K_ABORT,
+    K_MALFORMED
   } kind_t;
 
+  // A frame as sent, octets from the destination address through the FCS
   typedef struct {
-    kind_t       kind;
-    logic [3:0]  msg_type;
-    logic [7:0]  domain;
-    logic [15:0] seq;
+    kind_t        kind;
+    logic [3:0]   msg_type;
+    logic [7:0]   domain;
+    logic [15:0]  seq;
+    byte unsigned oct[$];
+    int           err_at;
+    bit           cand;
+    int           hdr_off;
+    int           encap;
+    int           vlans;
+    string        name;
   } frame_t;
+
+  // Settings of a PTP frame built for the one-step tests
+  typedef struct {
+    int          encap;
+    int          vlans;
+    int          ihl;
+    logic [3:0]  msg_type;
+    bit          two_step;
+    int          frag;
+    logic [15:0] udp_port;
+    int          extra;
+    int          keep;
+    bit          pad;
+    bit          bad_fcs;
+    int          err_at;
+    logic [63:0] corr;
+  } ptp_cfg_t;
 
   typedef struct packed {
     logic [3:0]  msg_type;
@@ -50,6 +81,8 @@ module tb_txts;
   logic [ `MTO_GEN_W-1:0] tod_la_gen;
   logic [           31:0] cfg_tx_lat;
   logic [ `MTO_GEN_W-1:0] cfg_gen;
+  logic                   cfg_one_step_en;
+  logic                   cfg_one_step_norec;
   wire                    m_rec_valid;
   wire  [ `MTO_TXR_W-1:0] m_rec;
   logic                   fifo_pop;
@@ -65,6 +98,8 @@ module tb_txts;
   bit rst_hist[longint];
   logic [31:0] lat_hist[longint];
   logic [7:0] cfg_gen_hist[longint];
+  bit en_hist[longint];
+  bit norec_hist[longint];
 
   // Scoreboards
   rec_t exp_rec[$];
@@ -89,12 +124,51 @@ module tb_txts;
 
   logic [31:0] cfg_tx_lat_next = 32'd0;
   logic [7:0] cfg_gen_next = 8'd0;
+  bit en_next = 1'b0;
+  bit norec_next = 1'b0;
+  bit cfg_toggle = 1'b0;
   int pop_gap = 0;
   bit rst_drive = 1'b1;
   bit garbage = 1'b0;
   int passed = 0;
   int failed = 0;
 
+  // One-step results
+  logic [7:0] patch_mask[longint];
+  logic [63:0] patch_data[longint];
+  int edited = 0;
+  int edited_kind[string];
+  int quiet_frames = 0;
+  int unedited_cand = 0;
+  int edit_carry = 0;
+  int edit_roll = 0;
+  int straddle_sec = 0;
+  int straddle_ns = 0;
+  int bad_fcs_edits = 0;
+  int abort_edits = 0;
+  int words_checked = 0;
+  int words_edited = 0;
+
+  // Latency of the start and terminate words, edited frames and the others
+  longint start_in[$];
+  longint term_in[$];
+  longint pending_start_lat;
+  int lat_min[2];
+  int lat_max[2];
+  int lat_count[2];
+
+  // Frame leaving the DUT
+  bit out_open = 1'b0;
+  frame_t out_fr;
+  bit out_edit;
+  byte unsigned out_exp[$];
+  byte unsigned out_got[$];
+  logic [93:0] out_ts;
+
+  // Capture of the edited frames
+  int pcap_fd = 0;
+  int exp_fd = 0;
+  int pcap_frames = 0;
 
   mto_txts #(
       .TS_FIFO_DEPTH(DEPTH)
@@ -109,8 +183,8 @@ module tb_txts;
       .tod_la_gen        (tod_la_gen),
       .cfg_tx_lat        (cfg_tx_lat),
       .cfg_gen           (cfg_gen),
-      .cfg_one_step_en   (1'b0),
-      .cfg_one_step_norec(1'b0),
+      .cfg_one_step_en   (cfg_one_step_en),
+      .cfg_one_step_norec(cfg_one_step_norec),
       .m_rec_valid       (m_rec_valid),
       .m_rec             (m_rec),
       .fifo_pop          (fifo_pop),
@@ -130,6 +204,8 @@ module tb_txts;
   endfunction
 
   function automatic void finish();
+    if (pcap_fd != 0) $fclose(pcap_fd);
+    if (exp_fd != 0) $fclose(exp_fd);
     $display("tb_txts: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_txts: failures");
     $finish;
@@ -170,14 +246,83 @@ module tb_txts;
     return ~c;
   endfunction
 
-  function automatic void build_frame(ref byte unsigned f[$], input frame_t fr, input bit vlan);
+  function automatic void push_fcs(ref byte unsigned f[$], input bit bad);
+    logic [31:0] c = crc32(f);
+    if (bad) c ^= 32'h0000_0100;
+    f = {f, c[7:0], c[15:8], c[23:16], c[31:24]};
+  endfunction
+
+  function automatic logic [31:0] swap32(input logic [31:0] value);
+    return {value[7:0], value[15:8], value[23:16], value[31:24]};
+  endfunction
+
+  function automatic void push_be(ref byte unsigned f[$], input logic [79:0] value, input int n);
+    for (int i = n - 1; i >= 0; i--) f.push_back(value[8*i+:8]);
+  endfunction
+
+  function automatic void push_rand(ref byte unsigned f[$], input int n);
+    repeat (n) f.push_back(8'($urandom));
+  endfunction
+
+  function automatic int need_len(input logic [3:0] msg_type);
+    case (msg_type)
+      4'h0, 4'h1, 4'h2, 4'h8: return 44;
+      4'h3, 4'h9, 4'hA: return 54;
+      default: return 34;
+    endcase
+  endfunction
+
+  function automatic logic [63:0] field_at(input byte unsigned f[$], input int at, input int n);
+    logic [63:0] value = '0;
+    for (int i = 0; i < n; i++) value = {value[55:0], f[at+i]};
+    return value;
+  endfunction
+
+  // Status and one-step rules of the specification, from the octets
+  function automatic void classify(ref frame_t fr, input bit net_ok, input bit bad_fcs);
+    int len = fr.oct.size();
+    int payload = len - 4;
+    int hdr = fr.hdr_off;
+    bit present = (payload >= hdr + 2);
+    bit cls = net_ok && present && (fr.oct[hdr+1][3:0] == 4'd2);
+    logic [3:0] msg_type = present ? fr.oct[hdr][3:0] : 4'd0;
+    int need = need_len(msg_type);
+    int mlen = (payload >= hdr + 4) ? int'({fr.oct[hdr+2], fr.oct[hdr+3]}) : 0;
+    bit complete = (payload >= hdr + need) && (mlen >= need);
+
+    fr.msg_type = msg_type;
+    fr.domain = (payload >= hdr + 5) ? fr.oct[hdr+4] : 8'd0;
+    fr.seq = (payload >= hdr + 32) ? 16'(field_at(fr.oct, hdr + 30, 2)) : 16'd0;
+    if (fr.err_at >= 0) fr.kind = K_ABORT;
+    else if (bad_fcs) fr.kind = K_BAD_FCS;
+    else if (len < 64) fr.kind = K_RUNT;
+    else if (cls && !complete) fr.kind = K_MALFORMED;
+    else if (!cls) fr.kind = K_NOT_PTP;
+    else if (msg_type < 4) fr.kind = K_EVENT;
+    else fr.kind = K_GENERAL;
+
+    // One-step Sync over Ethernet or IPv4, whatever happens later in the frame
+    fr.cand = 1'b0;
+    if ((fr.encap == ENC_ETH || fr.encap == ENC_IPV4) && net_ok && len >= hdr + 16) begin
+      fr.cand = (fr.oct[hdr][3:0] == `MTO_MSG_SYNC) && (fr.oct[hdr+1][3:0] == 4'd2) &&
+          !fr.oct[hdr+6][1] && ({fr.oct[hdr+2], fr.oct[hdr+3]} >= 16'd44);
+    end
+  endfunction
+
+  // Ethernet PTP frames with two-step Syncs and other traffic
+  function automatic void build_frame(ref frame_t fr, input bit vlan);
     int ptp_len;
+    byte unsigned f[$];
     f = {8'h01, 8'h1B, 8'h19, 8'h00, 8'h00, 8'h00, 8'h00, 8'h11, 8'h22, 8'h33, 8'h44, 8'h55};
     if (vlan) f = {f, 8'h81, 8'h00, 8'h00, 8'h05};
+    fr.vlans   = vlan;
+    fr.hdr_off = vlan ? 18 : 14;
     if (fr.kind == K_NOT_PTP) begin
+      fr.encap = ENC_OTHER;
       f = {f, 8'h08, 8'h00, 8'h45, 8'h00, 8'h00, 8'h2E, 8'h00, 8'h00, 8'h00, 8'h00, 8'h40, 8'h06};
       repeat (40) f.push_back(8'($urandom));
     end else begin
+      fr.encap = ENC_ETH;
       ptp_len = (fr.msg_type == `MTO_MSG_PDELAY_REQ || fr.msg_type == `MTO_MSG_DELAY_RESP) ?
           54 : 44;
       f = {
@@ -201,11 +346,106 @@ module tb_txts;
       if (fr.kind == K_RUNT) f = f[0:39];
     end
     while (fr.kind != K_RUNT && f.size() < 60) f.push_back(8'h00);
-    begin
-      logic [31:0] c = crc32(f);
-      if (fr.kind == K_BAD_FCS) c ^= 32'h0000_0100;
-      f = {f, c[7:0], c[15:8], c[23:16], c[31:24]};
+    push_fcs(f, fr.kind == K_BAD_FCS);
+    fr.oct = f;
+    fr.err_at = (fr.kind == K_ABORT) ? $urandom_range(20, 50) : -1;
+    fr.cand = 1'b0;
+  endfunction
+
+  // PTP frames over Ethernet, IPv4 and IPv6 for the one-step tests
+  function automatic ptp_cfg_t one_step_cfg(input int encap, input int vlans);
+    ptp_cfg_t c;
+    c.encap = encap;
+    c.vlans = vlans;
+    c.ihl = 5;
+    c.msg_type = `MTO_MSG_SYNC;
+    c.two_step = 1'b0;
+    c.frag = 0;
+    c.udp_port = 16'd319;
+    c.extra = 0;
+    c.keep = -1;
+    c.pad = 1'b1;
+    c.bad_fcs = 1'b0;
+    c.err_at = -1;
+    c.corr = {$urandom, $urandom};
+    return c;
+  endfunction
+
+  function automatic frame_t build_ptp(input ptp_cfg_t c, input string name);
+    frame_t fr;
+    byte unsigned p[$];
+    byte unsigned f[$];
+    bit net_ok;
+    int mlen = need_len(c.msg_type) + c.extra;
+
+    // PTP message
+    p = {8'({4'($urandom), c.msg_type}), 8'({4'($urandom), 4'd2}), 8'(mlen >> 8), 8'(mlen)};
+    p.push_back(8'($urandom_range(0, 3)));
+    push_rand(p, 1);
+    p.push_back({6'($urandom), c.two_step, 1'($urandom)});
+    push_rand(p, 1);
+    push_be(p, c.corr, 8);
+    push_rand(p, 4 + 10 + 2 + 2 + 10);
+    push_rand(p, mlen - 44);
+    if (c.keep >= 0 && c.keep < p.size()) p = p[0:c.keep-1];
+
+    // Link and network headers
+    f = {8'h01, 8'h1B, 8'h19, 8'h00, 8'h00, 8'h00, 8'h00, 8'h11, 8'h22, 8'h33, 8'h44, 8'h55};
+    for (int v = 0; v < c.vlans; v++) begin
+      push_be(f, (v == 0 && c.vlans == 2) ? 16'h88A8 : 16'h8100, 2);
+      push_rand(f, 2);
     end
+    fr.hdr_off = 14 + 4 * c.vlans;
+    case (c.encap)
+      ENC_ETH: begin
+        push_be(f, 16'h88F7, 2);
+        net_ok = (c.vlans <= 2);
+      end
+      ENC_IPV4: begin
+        push_be(f, 16'h0800, 2);
+        f.push_back({4'd4, 4'(c.ihl)});
+        push_rand(f, 1);
+        push_be(f, 16'(4 * c.ihl + 8 + p.size()), 2);
+        push_rand(f, 2);
+        case (c.frag)
+          1: push_be(f, 16'h2000, 2);
+          2: push_be(f, 16'($urandom_range(1, 8191)), 2);
+          default: push_be(f, $urandom_range(1) ? 16'h4000 : 16'h0000, 2);
+        endcase
+        f = {f, 8'd64, 8'd17};
+        push_rand(f, 10 + 4 * (c.ihl - 5));
+        push_rand(f, 2);
+        push_be(f, c.udp_port, 2);
+        push_be(f, 16'(8 + p.size()), 2);
+        push_be(f, 16'($urandom_range(1, 16'hFFFF)), 2);
+        fr.hdr_off += 4 * c.ihl + 8;
+        net_ok = (c.frag == 0) && (c.udp_port == 319 || c.udp_port == 320);
+      end
+      default: begin
+        push_be(f, 16'h86DD, 2);
+        f.push_back(8'h60);
+        push_rand(f, 3);
+        push_be(f, 16'(8 + p.size()), 2);
+        f = {f, 8'd17, 8'd64};
+        push_rand(f, 32 + 2);
+        push_be(f, c.udp_port, 2);
+        push_be(f, 16'(8 + p.size()), 2);
+        push_rand(f, 2);
+        fr.hdr_off += 48;
+        net_ok = (c.udp_port == 319 || c.udp_port == 320);
+      end
+    endcase
+    f = {f, p};
+    if (c.pad) while (f.size() < 60) f.push_back(8'h00);
+    push_fcs(f, c.bad_fcs);
+
+    fr.oct = f;
+    fr.err_at = (c.err_at < f.size()) ? c.err_at : -1;
+    fr.encap = c.encap;
+    fr.vlans = c.vlans;
+    fr.name = name;
+    classify(fr, net_ok, c.bad_fcs);
+    return fr;
   endfunction
 
   // Lane stream towards the DUT, {ctrl, data} per lane
@@ -217,19 +457,15 @@ module tb_txts;
     repeat (n) lanes.push_back({1'b1, `MTO_XGMII_IDLE});
   endfunction
 
-  function automatic void add_frame(input frame_t fr, input bit lane4, input bit vlan);
-    byte unsigned f[$];
-    int pos;
-    build_frame(f, fr, vlan);
+  function automatic void add_frame(input frame_t fr, input bit lane4);
     // Align the start character to lane 0 or lane 4
     while ((lanes.size() % 8) != (lane4 ? 4 : 0)) lanes.push_back({1'b1, `MTO_XGMII_IDLE});
     lanes.push_back({1'b1, `MTO_XGMII_START});
     repeat (6) lanes.push_back({1'b0, `MTO_XGMII_PRE});
     lanes.push_back({1'b0, `MTO_XGMII_SFD});
-    pos = $urandom_range(20, 50);
-    foreach (f[i]) begin
-      if (fr.kind == K_ABORT && i == pos) lanes.push_back({1'b1, `MTO_XGMII_ERROR});
-      else lanes.push_back({1'b0, f[i]});
+    foreach (fr.oct[i]) begin
+      if (i == fr.err_at) lanes.push_back({1'b1, `MTO_XGMII_ERROR});
+      else lanes.push_back({1'b0, fr.oct[i]});
     end
     lanes.push_back({1'b1, `MTO_XGMII_TERM});
     add_idles(ipg_idles);
@@ -242,6 +478,7 @@ module tb_txts;
     fr.domain = 8'($urandom_range(0, 3));
     fr.seq = 16'($urandom);
     fr.msg_type = `MTO_MSG_SYNC;
+    fr.name = "random";
     if (r < 30) fr.kind = K_EVENT;
     else if (r < 45) begin
       fr.kind = K_EVENT;
@@ -256,14 +493,40 @@ module tb_txts;
     else if (r < 86) fr.kind = K_BAD_FCS;
     else if (r < 93) fr.kind = K_RUNT;
     else fr.kind = K_ABORT;
+    build_frame(fr, ($urandom_range(0, 7) == 0));
     return fr;
   endfunction
 
   function automatic void add_traffic(input int n, input int gap_max);
     repeat (n) begin
-      add_frame(random_frame(), 1'($urandom), ($urandom_range(0, 7) == 0));
+      add_frame(random_frame(), 1'($urandom));
       add_idles(8 * $urandom_range(0, gap_max));
     end
+  endfunction
+
+  // One-step Syncs mixed with every kind of frame that must pass unchanged
+  function automatic frame_t mixed_frame();
+    int r = $urandom_range(0, 99);
+    ptp_cfg_t c = one_step_cfg($urandom_range(0, 1), $urandom_range(0, 2));
+    c.ihl   = $urandom_range(5, 15);
+    c.extra = ($urandom_range(0, 3) == 0) ? $urandom_range(0, 120) : 0;
+    if (r < 35) return build_ptp(c, "one-step");
+    if (r < 45) return random_frame();
+    if (r < 50) c.two_step = 1'b1;
+    else if (r < 55) c.encap = ENC_IPV6;
+    else if (r < 60) c.msg_type = `MTO_MSG_DELAY_REQ;
+    else if (r < 64) c.frag = $urandom_range(1, 2);
+    else if (r < 70) c.bad_fcs = 1'b1;
+    else if (r < 76) c.err_at = $urandom_range(20, 140);
+    else if (r < 82) c.keep = $urandom_range(0, 43);
+    else if (r < 86) begin
+      c.keep = $urandom_range(0, 43);
+      c.pad  = 1'b0;
+    end else if (r < 90) c.udp_port = 16'd320;
+    else if (r < 94) c.msg_type = `MTO_MSG_FOLLOW_UP;
+    else c.corr = {32'hFFFF_FFFF, 16'hFFFF, 16'($urandom)};
+    if (c.encap == ENC_IPV4 && $urandom_range(0, 3) == 0) c.ihl = 15;
+    return build_ptp(c, "mixed");
   endfunction
 
   function automatic bit rst_within(input longint from, input longint to);
@@ -271,44 +534,270 @@ module tb_txts;
     return 1'b0;
   endfunction
 
+  // Expected edit of a one-step Sync, from the specification
+  function automatic void edit_frame(ref byte unsigned o[$], input logic [93:0] ts, input int hdr,
+                                     input bit ipv4, input bit term);
+    int len = o.size();
+    byte unsigned d[$];
+    logic [31:0] syndrome = '0;
+    logic [63:0] corr;
+    logic [47:0] sec = ts[`MTO_TS_SEC];
+    logic [31:0] ns = {2'b00, ts[`MTO_TS_NS]};
+    logic [31:0] fcs;
+
+    if (term) begin
+      d = o[0:len-5];
+      syndrome = crc32(d) ^ {o[len-1], o[len-2], o[len-3], o[len-4]};
+    end
+    corr = field_at(o, hdr + 8, 8) + 64'(ts[`MTO_TS_FRAC]);
+    for (int i = 0; i < 8; i++) o[hdr+8+i] = corr[8*(7-i)+:8];
+    for (int i = 0; i < 6; i++) o[hdr+34+i] = sec[8*(5-i)+:8];
+    for (int i = 0; i < 4; i++) o[hdr+40+i] = ns[8*(3-i)+:8];
+    if (ipv4) begin
+      o[hdr-2] = 8'h00;
+      o[hdr-1] = 8'h00;
+    end
+    if (term) begin
+      d   = o[0:len-5];
+      fcs = crc32(d) ^ syndrome;
+      for (int i = 0; i < 4; i++) o[len-4+i] = fcs[8*i+:8];
+    end
+  endfunction
+
+  // Libpcap file with an Ethernet link type, and one expectation line per frame
+  function automatic void put_le(input int fd, input logic [31:0] value, input int n);
+    for (int i = 0; i < n; i++) $fwrite(fd, "%c", value[8*i+:8]);
+  endfunction
+
+  function automatic void pcap_open(input string path, input string exp_path);
+    pcap_fd = $fopen(path, "wb");
+    exp_fd  = $fopen(exp_path, "w");
+    if (pcap_fd == 0 || exp_fd == 0) begin
+      check(1'b0, $sformatf("cannot open %s or %s", path, exp_path));
+      finish();
+    end
+    put_le(pcap_fd, 32'hA1B2_C3D4, 4);
+    put_le(pcap_fd, 32'd2, 2);
+    put_le(pcap_fd, 32'd4, 2);
+    put_le(pcap_fd, 32'd0, 4);
+    put_le(pcap_fd, 32'd0, 4);
+    put_le(pcap_fd, 32'd65535, 4);
+    put_le(pcap_fd, 32'd1, 4);
+    $fwrite(exp_fd, "# frame messagetype twostep seconds nanoseconds correction sequenceid");
+    $fwrite(exp_fd, " udp_checksum fcs name\n");
+  endfunction
+
+  function automatic void pcap_write(input byte unsigned got[$], input frame_t fr,
+                                     input byte unsigned want[$], input logic [93:0] ts,
+                                     input bit fcs_good);
+    longint ps = cyc * 2560;
+    logic [63:0] corr = field_at(want, fr.hdr_off + 8, 8);
+    pcap_frames++;
+    if (pcap_fd == 0) return;
+    put_le(pcap_fd, 32'(ps / 1_000_000_000_000), 4);
+    put_le(pcap_fd, 32'((ps / 1_000_000) % 1_000_000), 4);
+    put_le(pcap_fd, 32'(got.size()), 4);
+    put_le(pcap_fd, 32'(got.size()), 4);
+    foreach (got[i]) $fwrite(pcap_fd, "%c", got[i]);
+    $fwrite(exp_fd, "%0d 0 0 %0d %0d %0d %0d %s %s %s\n", pcap_frames, ts[`MTO_TS_SEC],
+            ts[`MTO_TS_NS], $signed(corr), fr.seq, (fr.encap == ENC_IPV4) ? "0" : "-",
+            fcs_good ? "good" : "bad", fr.name);
+  endfunction
+
+  // Compare an edited frame that has left, field by field
+  function automatic void out_frame_done(input bit term);
+    int hdr = out_fr.hdr_off;
+    int len = out_exp.size();
+    bit fcs_good;
+    string tag = $sformatf(
+        "%s frame encap %0d vlans %0d hdr %0d len %0d",
+        out_fr.name,
+        out_fr.encap,
+        out_fr.vlans,
+        hdr,
+        len
+    );
+    if (!out_edit) return;
+    if (term) begin
+      check(out_got.size() == len, $sformatf("%s: %0d octets out", tag, out_got.size()));
+      if (out_got.size() != len) return;
+    end else begin
+      check(out_got.size() == out_fr.err_at, $sformatf("%s: cut at %0d", tag, out_got.size()));
+      if (out_got.size() != out_fr.err_at) return;
+    end
+    check(field_at(out_got, hdr + 34, 6) == field_at(out_exp, hdr + 34, 6), {
+          tag, ": originTimestamp seconds"});
+    check(field_at(out_got, hdr + 40, 4) == field_at(out_exp, hdr + 40, 4), {
+          tag, ": originTimestamp nanoseconds"});
+    check(field_at(out_got, hdr + 8, 8) == field_at(out_exp, hdr + 8, 8), {tag, ": correctionField"
+          });
+    if (out_fr.encap == ENC_IPV4) begin
+      check(field_at(out_got, hdr - 2, 2) == 0, {tag, ": UDP checksum"});
+    end
+    for (int i = 0; i < out_got.size(); i++) begin
+      if (!((i >= hdr + 34 && i < hdr + 44) || (i >= hdr + 8 && i < hdr + 16) ||
+            (i >= hdr - 2 && i < hdr) || (term && i >= len - 4))) begin
+        if (out_got[i] != out_fr.oct[i]) begin
+          check(1'b0, $sformatf("%s: octet %0d changed", tag, i));
+          break;
+        end
+      end
+    end
+    if (!term) begin
+      abort_edits++;
+      return;
+    end
+
+    // The FCS is good exactly when it was good on the way in
+    begin
+      byte unsigned d[$] = out_got[0:len-5];
+      byte unsigned s[$] = out_fr.oct[0:len-5];
+      logic [31:0] fcs_out = 32'(field_at(out_got, len - 4, 4));
+      logic [31:0] fcs_in = 32'(field_at(out_fr.oct, len - 4, 4));
+      logic [31:0] syn_out = swap32(fcs_out) ^ crc32(d);
+      logic [31:0] syn_in = swap32(fcs_in) ^ crc32(s);
+      check(field_at(out_got, len - 4, 4) == field_at(out_exp, len - 4, 4), {tag, ": FCS"});
+      check(syn_out == syn_in, $sformatf("%s: syndrome %08h expected %08h", tag, syn_out, syn_in));
+      fcs_good = (syn_in == 0);
+      if (!fcs_good) bad_fcs_edits++;
+    end
+    pcap_write(out_got, out_fr, out_exp, out_ts, fcs_good);
+  endfunction
+
+  // Latency of a start or terminate word
+  function automatic void note_latency(input int lat, input bit edit);
+    if (lat_count[edit] == 0 || lat < lat_min[edit]) lat_min[edit] = lat;
+    if (lat_count[edit] == 0 || lat > lat_max[edit]) lat_max[edit] = lat;
+    lat_count[edit]++;
+  endfunction
+
   // Check the outputs of cycle n
   function automatic void observe(input longint n);
     logic [71:0] out_word = {m_tx_ctrl, m_tx_data};
     logic [71:0] exp_word;
     bit host_full;
+    int first_lane = 0;
 
-    // Fixed latency for every word
+    // Fixed latency for every word, with the expected edits in place
     if (out_check_en) begin
       if (rst_within(n - LAT, n - 1)) exp_word = {8'hFF, {8{`MTO_XGMII_IDLE}}};
       else exp_word = sent_hist[n-LAT];
+      if (patch_mask.exists(n)) begin
+        for (int k = 0; k < 8; k++) begin
+          if (patch_mask[n][k]) exp_word[8*k+:8] = patch_data[n][8*k+:8];
+        end
+        words_edited++;
+        patch_mask.delete(n);
+        patch_data.delete(n);
+      end
       check(out_word === exp_word, $sformatf("m_tx %h expected %h", out_word, exp_word));
+      words_checked++;
     end
 
-    // Expected record for the SOF word launched in this cycle
+    // Expected record and edit for the SOF word launched in this cycle
     if (sof_next) begin
       frame_t fr;
       longint ofs;
+      logic [93:0] ts;
       sof_next = 1'b0;
       if (frames_in.size() == 0) begin
         check(1'b0, "SOF without a frame");
       end else begin
+        bit edit;
+        bit lane4 = sof_next_lane4;
+        int ends_at;
+        int need;
         fr = frames_in.pop_front();
-        if (fr.kind == K_EVENT) begin
+        ofs = (lane4 ? LANE4_OFS : 0) + longint'(lat_hist[n-LA]);
+        ts = ts_add(tod(n), ofs);
+
+        // Edited when every octet up to max(63, header + 47) is data
+        ends_at = (fr.err_at >= 0) ? fr.err_at : fr.oct.size();
+        need = (fr.hdr_off + 48 > 64) ? fr.hdr_off + 48 : 64;
+        edit = en_hist[n-LA] && fr.cand && (ends_at >= need);
+        if (fr.cand && !edit) unedited_cand++;
+        out_exp = fr.oct;
+        if (edit) begin
+          int shift = lane4 ? 4 : 0;
+          edit_frame(out_exp, ts, fr.hdr_off, fr.encap == ENC_IPV4, fr.err_at < 0);
+          foreach (out_exp[i]) begin
+            if (out_exp[i] != fr.oct[i]) begin
+              longint at = n + (i + shift) / 8;
+              int k = (i + shift) % 8;
+              if (!patch_mask.exists(at)) begin
+                patch_mask[at] = '0;
+                patch_data[at] = '0;
+              end
+              patch_mask[at][k] = 1'b1;
+              patch_data[at][8*k+:8] = out_exp[i];
+            end
+          end
+          edited++;
+          edited_kind[$sformatf(
+              "%s %s vlans %0d lane %0d",
+              fr.name,
+              (fr.encap==ENC_IPV4)?"ipv4" : "eth",
+              fr.vlans,
+              shift
+          )]++;
+          if (ts[`MTO_TS_SEC] != tod(n) >> 46) edit_carry++;
+          if (tod(n) >> 46 != tod(n + (fr.oct.size() + shift) / 8) >> 46) edit_roll++;
+          if (fr.vlans == 2 && (fr.hdr_off + 34 + shift) / 8 != (fr.hdr_off + 39 + shift) / 8)
+            straddle_sec++;
+          if (fr.vlans == 2 && (fr.hdr_off + 40 + shift) / 8 != (fr.hdr_off + 43 + shift) / 8)
+            straddle_ns++;
+        end
+
+        if (fr.kind == K_EVENT && edit && norec_hist[n-LA]) quiet_frames++;
+        if (fr.kind == K_EVENT && !(edit && norec_hist[n-LA])) begin
           rec_t r;
           r.msg_type = fr.msg_type;
           r.domain = fr.domain;
           r.seq = fr.seq;
-          ofs = (sof_next_lane4 ? LANE4_OFS : 0) + longint'(lat_hist[n-LA]);
-          r.ts = ts_add(tod(n), ofs);
+          r.ts = ts;
           if (longint'(tod(n) & 94'h3FFF_FFFF_FFFF) + ofs >= SECOND) carry_records++;
-          if (sof_next_lane4) lane4_records++;
+          if (lane4) lane4_records++;
           r.gen = gen_of(n);
           r.cfg_gen = cfg_gen_hist[n-LA];
           exp_rec.push_back(r);
         end
-        if (fr.kind inside {K_BAD_FCS, K_RUNT, K_ABORT}) exp_bad++;
+        if (fr.kind inside {K_BAD_FCS, K_RUNT, K_ABORT, K_MALFORMED}) exp_bad++;
+
+        // Start collecting the octets of the frame as it leaves
+        out_open = 1'b1;
+        out_fr = fr;
+        out_edit = edit;
+        out_ts = ts;
+        out_got = {};
+        first_lane = lane4 ? 4 : 0;
+        note_latency(int'(pending_start_lat), edit);
       end
     end
+    if (out_check_en && out_open) begin
+      for (int k = first_lane; k < 8; k++) begin
+        if (out_word[64+k]) begin
+          out_open = 1'b0;
+          out_frame_done(out_word[8*k+:8] == `MTO_XGMII_TERM);
+          break;
+        end
+        out_got.push_back(out_word[8*k+:8]);
+      end
+    end
+
+    // Latency of the start and terminate characters
+    if (out_check_en) begin
+      for (int k = 0; k < 8; k++) begin
+        if (out_word[64+k] && out_word[8*k+:8] == `MTO_XGMII_START) begin
+          if (start_in.size() == 0) check(1'b0, "start character out of nowhere");
+          else pending_start_lat = n - start_in.pop_front();
+        end
+        if (out_word[64+k] && out_word[8*k+:8] == `MTO_XGMII_TERM) begin
+          if (term_in.size() == 0) check(1'b0, "terminate character out of nowhere");
+          else note_latency(int'(n - term_in.pop_front()), out_edit);
+        end
+      end
+    end
+
     if (out_check_en && out_word[64] && out_word[7:0] == `MTO_XGMII_START) begin
       sof_next = 1'b1;
       sof_next_lane4 = 1'b0;
@@ -338,7 +827,6 @@ module tb_txts;
         exp_read++;
       end
     end
-
 
     // Records against the expected ones
     if (m_rec_valid) begin
@@ -400,8 +888,8 @@ module tb_txts;
           fifo_level,
           got_drop
           ));
-    $display("[%0d] %s: seen %0d read %0d level %0d dropped %0d bad %0d records %0d", cyc, where,
-             got_seen, got_read, fifo_level, got_drop, got_bad, records);
+    $display("[%0d] %s: seen %0d read %0d level %0d dropped %0d bad %0d records %0d edited %0d",
+             cyc, where, got_seen, got_read, fifo_level, got_drop, got_bad, records, edited);
   endfunction
 
   // Drive one cycle: stimulus for cycle n, observation of cycle n - 1
@@ -427,6 +915,14 @@ module tb_txts;
     end else begin
       w = {8'hFF, {8{`MTO_XGMII_IDLE}}};
     end
+    for (int k = 0; k < 8; k++) begin
+      if (w[64+k] && w[8*k+:8] == `MTO_XGMII_START) start_in.push_back(cyc);
+      if (w[64+k] && w[8*k+:8] == `MTO_XGMII_TERM) term_in.push_back(cyc);
+    end
+    if (cfg_toggle) begin
+      if ($urandom_range(0, 5) == 0) en_next = !en_next;
+      if ($urandom_range(0, 5) == 0) norec_next = !norec_next;
+    end
     s_tx_data <= w[63:0];
     s_tx_ctrl <= w[71:64];
     sent_hist[cyc] = w;
@@ -436,8 +932,12 @@ module tb_txts;
     tod_la_gen <= gen_of(cyc + LA);
     lat_hist[cyc] = cfg_tx_lat_next;
     cfg_gen_hist[cyc] = cfg_gen_next;
+    en_hist[cyc] = en_next;
+    norec_hist[cyc] = norec_next;
     cfg_tx_lat <= cfg_tx_lat_next;
     cfg_gen <= cfg_gen_next;
+    cfg_one_step_en <= en_next;
+    cfg_one_step_norec <= norec_next;
     fifo_pop <= pop_next();
   endtask
 
@@ -466,9 +966,10 @@ module tb_txts;
       end
       if (cyc % 5000 == 0)
         $display(
-            "[%0d] records %0d, frames waiting %0d, lanes left %0d",
+            "[%0d] records %0d, edited %0d, frames waiting %0d, lanes left %0d",
             cyc,
             records,
+            edited,
             frames_in.size(),
             lanes.size()
         );
@@ -483,7 +984,94 @@ module tb_txts;
     pop_eager = 1'b0;
   endtask
 
+  // Frames of the directed one-step cases
+  function automatic void add_one_step(input ptp_cfg_t c, input bit lane4, input string name);
+    add_frame(build_ptp(c, name), lane4);
+    add_idles(8 * $urandom_range(0, 2));
+  endfunction
+
+  task automatic one_step_cases();
+    ptp_cfg_t c;
+
+    // Every encapsulation, tag count, start lane and FCS position
+    for (int encap = 0; encap < 2; encap++) begin
+      for (int vlans = 0; vlans < 3; vlans++) begin
+        for (int lane4 = 0; lane4 < 2; lane4++) begin
+          for (int k = 0; k < 16; k++) begin
+            c = one_step_cfg(encap, vlans);
+            c.ihl = 5 + (k % 11);
+            c.extra = k;
+            case (k % 4)
+              1: c.corr[15:0] = 16'hFFFF;
+              2: c.corr = 64'hFFFF_FFFF_FFFF_FFF0 | 64'(k);
+              3: c.corr = {1'b1, 63'($urandom)};
+              default: ;
+            endcase
+            add_one_step(c, lane4, "one-step");
+          end
+          c = one_step_cfg(encap, vlans);
+          c.extra = $urandom_range(100, 400);
+          add_one_step(c, lane4, "one-step long");
+          c = one_step_cfg(encap, vlans);
+          c.bad_fcs = 1'b1;
+          c.extra = $urandom_range(0, 7);
+          add_one_step(c, lane4, "bad fcs");
+        end
+      end
+    end
+
+    // Error characters before and after the commit point, truncated frames and runts
+    for (int lane4 = 0; lane4 < 2; lane4++) begin
+      for (int encap = 0; encap < 2; encap++) begin
+        for (int at = 20; at < 150; at += 3) begin
+          c = one_step_cfg(encap, at % 3);
+          c.extra = 40;
+          c.err_at = at;
+          add_one_step(c, lane4, "error character");
+        end
+        for (int keep = 0; keep <= 44; keep += 2) begin
+          c = one_step_cfg(encap, keep % 3);
+          c.keep = keep;
+          c.pad = keep % 4 == 0;
+          add_one_step(c, lane4, "truncated");
+        end
+      end
+      c = one_step_cfg(ENC_ETH, 0);
+      c.pad = 1'b0;
+      add_one_step(c, lane4, "runt");
+      c = one_step_cfg(ENC_ETH, 1);
+      c.pad = 1'b0;
+      c.keep = 40;
+      add_one_step(c, lane4, "runt");
+    end
+
+    // Frames that are never edited
+    for (int lane4 = 0; lane4 < 2; lane4++) begin
+      for (int vlans = 0; vlans < 3; vlans++) begin
+        c = one_step_cfg(ENC_IPV6, vlans);
+        add_one_step(c, lane4, "ipv6");
+        c = one_step_cfg(vlans % 2, vlans);
+        c.two_step = 1'b1;
+        add_one_step(c, lane4, "two-step");
+        c = one_step_cfg(ENC_IPV4, vlans);
+        c.frag = 1;
+        add_one_step(c, lane4, "ipv4 more fragments");
+        c = one_step_cfg(ENC_IPV4, vlans);
+        c.frag = 2;
+        add_one_step(c, lane4, "ipv4 fragment offset");
+        c = one_step_cfg(vlans % 2, vlans);
+        c.msg_type = `MTO_MSG_DELAY_REQ;
+        add_one_step(c, lane4, "delay_req");
+        c = one_step_cfg(ENC_IPV4, vlans);
+        c.udp_port = 16'd5000;
+        add_one_step(c, lane4, "udp port 5000");
+      end
+    end
+  endtask
+
   int unsigned seed;
+  string pcap_path;
+  string exp_path;
 
   initial begin
     // Seed the stimulus, overridden with +seed=N
@@ -491,6 +1079,12 @@ module tb_txts;
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
     $display("seed %0d", seed);
+    // Write the edited frames with +pcap=FILE, the expectations next to it
+    if ($value$plusargs("pcap=%s", pcap_path)) begin
+      exp_path = {pcap_path.substr(0, pcap_path.len() - 6), ".exp"};
+      pcap_open(pcap_path, exp_path);
+      $display("capture %s, expectations %s", pcap_path, exp_path);
+    end
     rst = 1'b1;
     s_tx_data = '0;
     s_tx_ctrl = '0;
@@ -498,6 +1092,8 @@ module tb_txts;
     tod_la_gen = '0;
     cfg_tx_lat = '0;
     cfg_gen = '0;
+    cfg_one_step_en = 1'b0;
+    cfg_one_step_norec = 1'b0;
     fifo_pop = 1'b0;
 
     // Reset
@@ -519,9 +1115,10 @@ module tb_txts;
     check_counters("drained");
     check(exp_drop > 0, "no FIFO overflow was provoked");
 
-    // Spread traffic with an eager host
-    $display("[%0d] spread traffic, eager host", cyc);
+    // Spread traffic with an eager host, two-step Syncs with one-step enabled
+    $display("[%0d] spread traffic, eager host, one-step enabled", cyc);
     pop_eager = 1'b1;
+    en_next = 1'b1;
     cfg_tx_lat_next = 32'h0123_4567;
     cfg_gen_next++;
     add_traffic(600, 6);
@@ -557,12 +1154,122 @@ module tb_txts;
     drain_host();
     check_counters("after reset");
 
+    // Directed one-step cases with records on
+    $display("[%0d] one-step cases, records on", cyc);
+    pop_eager = 1'b1;
+    en_next = 1'b1;
+    norec_next = 1'b0;
+    cfg_tx_lat_next = 32'h0001_2345;
+    one_step_cases();
+    run_until_idle();
+    drain_host();
+    check_counters("one-step");
+    check(quiet_frames == 0, "record suppressed with records on");
+
+    // The same cases with one-step disabled pass unchanged
+    $display("[%0d] one-step cases, one-step disabled", cyc);
+    begin
+      int edited_before;
+      edited_before = edited;
+      en_next = 1'b0;
+      one_step_cases();
+      run_until_idle();
+      drain_host();
+      check_counters("one-step disabled");
+      check(edited == edited_before, "frames edited while one-step was disabled");
+    end
+
+    // Records of edited Syncs suppressed
+    $display("[%0d] one-step cases, records off", cyc);
+    en_next = 1'b1;
+    norec_next = 1'b1;
+    one_step_cases();
+    run_until_idle();
+    drain_host();
+    check_counters("records off");
+    check(quiet_frames > 0, "no record was suppressed");
+
+    // Back-to-back minimum frames at line rate, settings changing under them
+    $display("[%0d] back-to-back minimum frames at line rate", cyc);
+    norec_next = 1'b0;
+    ipg_idles  = 0;
+    cfg_toggle = 1'b1;
+    for (int i = 0; i < 1500; i++) begin
+      ptp_cfg_t c;
+      int r;
+      c = one_step_cfg($urandom_range(0, 2) == 0, 0);
+      r = $urandom_range(0, 9);
+      if (r < 5) add_frame(build_ptp(c, "line rate"), 1'($urandom));
+      else if (r < 7) add_frame(random_frame(), 1'($urandom));
+      else begin
+        c.two_step = (r == 7);
+        c.msg_type = (r == 8) ? `MTO_MSG_DELAY_REQ : `MTO_MSG_SYNC;
+        c.bad_fcs  = (r == 9);
+        add_frame(build_ptp(c, "line rate"), 1'($urandom));
+      end
+    end
+    run_until_idle();
+    cfg_toggle = 1'b0;
+    drain_host();
+    check_counters("line rate");
+
+    // One-step Syncs across second boundaries with a large TX latency
+    $display("[%0d] one-step Syncs across second boundaries", cyc);
+    en_next = 1'b1;
+    ipg_idles = 3;
+    cfg_tx_lat_next = 32'h0FFF_0000;
+    begin
+      int carry_before;
+      carry_before = edit_carry;
+      for (int i = 0; i < 500; i++) begin
+        ptp_cfg_t c;
+        c = one_step_cfg(i % 2, i % 3);
+        add_frame(build_ptp(c, "rollover"), 1'(i / 2));
+      end
+      run_until_idle();
+      drain_host();
+      check_counters("rollover");
+      check(edit_carry > carry_before, "no insertion carried into the next second");
+    end
+
+    // Everything mixed, with random gaps and lanes
+    $display("[%0d] mixed traffic", cyc);
+    ipg_idles  = 1;
+    cfg_toggle = 1'b1;
+    for (int i = 0; i < 2000; i++) begin
+      add_frame(mixed_frame(), 1'($urandom));
+      add_idles(8 * $urandom_range(0, 1));
+    end
+    run_until_idle();
+    cfg_toggle = 1'b0;
+    drain_host();
+    check_counters("mixed");
+
     check(exp_rec.size() == 0, $sformatf("%0d records missing", exp_rec.size()));
     check(frames_in.size() == 0, "frames not seen at the output");
     check(lane4_records > 0 && lane4_records < records, "records from both SOF lanes");
     check(overlap_cycles > 0, "no frame started before the previous one ended");
     check(carry_records > 0, "records whose offset carries into the next second");
-    $display("[%0d] records %0d", cyc, records);
+    check(edit_roll > 0, "no TOD second rollover while an edited frame was sent");
+    check(straddle_sec > 0 && straddle_ns > 0, "originTimestamp never straddled a word");
+    check(bad_fcs_edits > 0, "no edited frame with a bad FCS");
+    check(abort_edits > 0, "no edited frame ended by an error character");
+    check(pcap_frames > 0, "no edited frame for the capture");
+    foreach (edited_kind[k]) $display("[%0d] edited %-36s %0d", cyc, k, edited_kind[k]);
+    $display(
+        "[%0d] records %0d, edited %0d (%0d into the next second, %0d with a rollover on the wire)",
+        cyc, records, edited, edit_carry, edit_roll);
+    $display(
+        "[%0d] edited with a bad FCS %0d, ended by an error %0d, candidates left unchanged %0d",
+        cyc, bad_fcs_edits, abort_edits, unedited_cand);
+    $display("[%0d] words checked %0d, with edits %0d, records suppressed %0d, pcap frames %0d",
+             cyc, words_checked, words_edited, quiet_frames, pcap_frames);
+    $display(
+        "[%0d] latency of start and terminate words: edited frames %0d to %0d cycles (%0d), other frames %0d to %0d cycles (%0d)",
+        cyc, lat_min[1], lat_max[1], lat_count[1], lat_min[0], lat_max[0], lat_count[0]);
+    check(lat_count[1] > 0 && lat_min[1] == LAT && lat_max[1] == LAT, "latency of edited frames");
+    check(lat_count[0] > 0 && lat_min[0] == LAT && lat_max[0] == LAT, "latency of other frames");
+    check(start_in.size() == 0 && term_in.size() == 0, "start or terminate characters lost");
     finish();
   end
 

@@ -15,7 +15,9 @@ module mto_ptp_parser (
     output wire                  m_event,
     output wire [ `MTO_PR_W-1:0] m_msg,
     output wire                  m_fcs_ok,
-    output wire [          10:0] m_hdr_off
+    output wire [          10:0] m_hdr_off,
+    output wire                  m_one_step,
+    output wire [          10:0] m_one_step_off
 );
 
   localparam LANES = 8;
@@ -34,6 +36,7 @@ module mto_ptp_parser (
   localparam [POS_W-1:0] LEN_HDR = 12'd34;
   localparam [POS_W-1:0] LEN_TS = 12'd44;
   localparam [POS_W-1:0] LEN_PORT = 12'd54;
+  localparam [POS_W-1:0] CORR_LAST = 12'd15;
   localparam [15:0] TPID_C = 16'h8100;
   localparam [15:0] TPID_S = 16'h88A8;
   localparam [15:0] ETYPE_PTP = 16'h88F7;
@@ -506,6 +509,27 @@ module mto_ptp_parser (
     hdr_off_d3_reg  <= hdr_off[10:0];
   end
 
+  // Mark the word that holds header octet 15, the last correctionField octet.
+  // A frame that ends in that word is not a candidate, so the class registers
+  // cannot be cleared by the next frame before stage 3 reads them.
+  reg corr_end_d3_reg;
+  reg corr_end_ip_d3_reg;
+  reg [10:0] corr_end_off_d3_reg;
+  wire corr_end_d2 = active_d2_reg && !end_d2_reg && (rel_d2[POS_W-1:3] == CORR_LAST[POS_W-1:3]);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      corr_end_d3_reg <= 1'b0;
+    end else begin
+      corr_end_d3_reg <= corr_end_d2;
+    end
+  end
+
+  always @(posedge clk) begin
+    corr_end_ip_d3_reg  <= is_ip_reg;
+    corr_end_off_d3_reg <= hdr_off[10:0];
+  end
+
   // ---------------------------------------------------------------------
   // Stage 3: status
   // ---------------------------------------------------------------------
@@ -554,6 +578,31 @@ module mto_ptp_parser (
       status_next = `MTO_PST_OK;
     end
   end
+
+  // Flag a one-step Sync over Ethernet or IPv4 as soon as its header is in.
+  // An IP strobe taken before the IP header offset was known lands on an
+  // Ethernet offset and is dropped here by the Ethernet class check.
+  reg one_step_reg;
+  reg [10:0] one_step_off_reg;
+  wire        one_step_net = corr_end_ip_d3_reg ?
+      (is_ip_reg && (encap_reg == `MTO_ENC_IPV4) && udp_ok) : eth_ptp_reg;
+  wire        one_step_next = corr_end_d3_reg && one_step_net && (version == PTP_VERSION) &&
+      (msg_type == `MTO_MSG_SYNC) && !ptp_flags[`MTO_FLAG_TWO_STEP] && (msg_len >= {4'd0, LEN_TS});
+
+  always @(posedge clk) begin
+    if (rst) begin
+      one_step_reg <= 1'b0;
+    end else begin
+      one_step_reg <= one_step_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    one_step_off_reg <= corr_end_off_d3_reg;
+  end
+
+  assign m_one_step     = one_step_reg;
+  assign m_one_step_off = one_step_off_reg;
 
   reg                  eof_reg;
   reg [`MTO_PST_W-1:0] status_reg;
