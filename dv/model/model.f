@@ -1,0 +1,3 @@
++incdir+rtl
++incdir+dv/model
+dv/model/mto_model_pkg.sv

@@ -1,0 +1,1089 @@
+// Servo unit testbench
+
+`include "mto_defs.vh"
+
+module tb_servo;
+  import mto_model_pkg::*;
+
+  localparam int P = 4;
+  localparam int N = 10;
+  localparam int EPOCH = 1 << N;
+  localparam longint MAX_CYCLES = 3_000_000;
+
+  logic clk = 0;
+  logic rst = 1;
+
+  // Active configuration
+  logic cfg_servo_en;
+  logic cfg_time_en;
+  logic cfg_align_en;
+  logic [2:0] cfg_ref_port;
+  logic [`MTO_GAIN_W-1:0] cfg_fll_gain;
+  logic [`MTO_GAIN_W-1:0] cfg_freq_kp;
+  logic [`MTO_GAIN_W-1:0] cfg_freq_ki;
+  logic [`MTO_GAIN_W-1:0] cfg_time_kp;
+  logic [`MTO_GAIN_W-1:0] cfg_time_ki;
+  logic [`MTO_GAIN_W-1:0] cfg_align_gain;
+  logic [31:0] cfg_ffw_max;
+  logic [31:0] cfg_ffw_dmax;
+  logic [31:0] cfg_align_max;
+  logic [31:0] cfg_trim_max;
+  logic [31:0] cfg_lock_ph_thr;
+  logic [31:0] cfg_unlock_ph_thr;
+  logic [31:0] cfg_lock_ofs_thr;
+  logic [31:0] cfg_unlock_ofs_thr;
+  logic [7:0] cfg_lock_cnt;
+  logic [31:0] cfg_align_thr;
+  logic [31:0] cfg_unalign_thr;
+  logic [15:0] cfg_exch_timeout;
+  logic commit_applied;
+
+  // Port and loop inputs
+  logic [32*P-1:0] ph;
+  logic [P-1:0] ph_ok;
+  logic [P-1:0] ph_sample;
+  logic [32*P-1:0] fdet;
+  logic [P-1:0] fdet_valid;
+  logic [P-1:0] in_range;
+  logic [P-1:0] stopped;
+  logic [P-1:0] link;
+  logic [31:0] tod_res;
+  logic [63:0] slew_rem;
+  logic ofs_valid;
+  logic [63:0] ofs;
+  logic m_ffw_ready;
+
+  // Results
+  wire epoch;
+  wire slew_valid;
+  wire [63:0] slew_add;
+  wire align_valid;
+  wire [31:0] align_move;
+  wire trim_valid;
+  wire [39:0] trim;
+  wire exch_reseed;
+  wire m_ffw_valid;
+  wire [39:0] m_ffw_data;
+  wire [2:0] sts_servo_state;
+  wire sts_locked;
+  wire sts_aligned;
+  wire sts_ref_ok;
+  wire [39:0] sts_ffw;
+  wire [39:0] sts_trim;
+  wire [31:0] sts_phase_err;
+  wire [31:0] sts_residue;
+
+  mto_servo #(
+      .NUM_PORTS  (P),
+      .DDMTD_LOG2N(N)
+  ) dut (
+      .clk               (clk),
+      .rst               (rst),
+      .cfg_servo_en      (cfg_servo_en),
+      .cfg_time_en       (cfg_time_en),
+      .cfg_align_en      (cfg_align_en),
+      .cfg_ref_port      (cfg_ref_port),
+      .cfg_fll_gain      (cfg_fll_gain),
+      .cfg_freq_kp       (cfg_freq_kp),
+      .cfg_freq_ki       (cfg_freq_ki),
+      .cfg_time_kp       (cfg_time_kp),
+      .cfg_time_ki       (cfg_time_ki),
+      .cfg_align_gain    (cfg_align_gain),
+      .cfg_ffw_max       (cfg_ffw_max),
+      .cfg_ffw_dmax      (cfg_ffw_dmax),
+      .cfg_align_max     (cfg_align_max),
+      .cfg_trim_max      (cfg_trim_max),
+      .cfg_lock_ph_thr   (cfg_lock_ph_thr),
+      .cfg_unlock_ph_thr (cfg_unlock_ph_thr),
+      .cfg_lock_ofs_thr  (cfg_lock_ofs_thr),
+      .cfg_unlock_ofs_thr(cfg_unlock_ofs_thr),
+      .cfg_lock_cnt      (cfg_lock_cnt),
+      .cfg_align_thr     (cfg_align_thr),
+      .cfg_unalign_thr   (cfg_unalign_thr),
+      .cfg_exch_timeout  (cfg_exch_timeout),
+      .commit_applied    (commit_applied),
+      .epoch             (epoch),
+      .ph                (ph),
+      .ph_ok             (ph_ok),
+      .ph_sample         (ph_sample),
+      .fdet              (fdet),
+      .fdet_valid        (fdet_valid),
+      .in_range          (in_range),
+      .stopped           (stopped),
+      .link              (link),
+      .tod_res           (tod_res),
+      .slew_rem          (slew_rem),
+      .ofs_valid         (ofs_valid),
+      .ofs               (ofs),
+      .slew_valid        (slew_valid),
+      .slew_add          (slew_add),
+      .align_valid       (align_valid),
+      .align_move        (align_move),
+      .trim_valid        (trim_valid),
+      .trim              (trim),
+      .exch_reseed       (exch_reseed),
+      .m_ffw_valid       (m_ffw_valid),
+      .m_ffw_ready       (m_ffw_ready),
+      .m_ffw_data        (m_ffw_data),
+      .sts_servo_state   (sts_servo_state),
+      .sts_locked        (sts_locked),
+      .sts_aligned       (sts_aligned),
+      .sts_ref_ok        (sts_ref_ok),
+      .sts_ffw           (sts_ffw),
+      .sts_trim          (sts_trim),
+      .sts_phase_err     (sts_phase_err),
+      .sts_residue       (sts_residue)
+  );
+
+  always #1 clk = ~clk;
+
+  // Models
+  servo_model model;
+  ffw_port_model ffw_port;
+  loop_float flt;
+
+  int passed = 0;
+  int failed = 0;
+  int mismatches = 0;
+  int epoch_errors = 0;
+  longint cyc = 0;
+  longint reset_end = 0;
+  bit compare_on = 0;
+
+  // Expected outputs of the current cycle
+  servo_out_t exp_now;
+  logic exp_ffw_valid;
+  logic [39:0] exp_ffw_data;
+
+  // Updates waiting for their result cycle
+  typedef struct {
+    longint     due;
+    servo_out_t out;
+  } pending_t;
+  pending_t pending[$];
+
+  // Inputs captured at the epoch
+  servo_in_t captured;
+  bit step_next = 0;
+  logic [31:0] win_fdet[P];
+  bit win_fdet_new[P];
+  bit win_ph_sample[P];
+  logic [63:0] win_ofs;
+  bit win_ofs_new;
+  int n_epochs = 0;
+
+  // Plant: reference phase in 2^-48 cycles and frequency in 2^-48
+  logic signed [63:0] plant_ph48;
+  logic signed [63:0] plant_d48;
+  logic signed [39:0] ffw_applied;
+  bit plant_on = 0;
+  logic signed [31:0] plant_res;
+  bit res_plant_on = 0;
+  int fdet_period = 400;
+  int fdet_timer = 0;
+  real ofs_plant;
+  bit ofs_plant_on = 0;
+  int ofs_prob = 90;
+  bit beat_on = 1;
+  int beat_timer = 0;
+  longint last_ph_sample = 0;
+  int hold_entries = 0;
+  int hold_exits = 0;
+  longint last_ofs = 0;
+
+  // Records for the float comparison
+  typedef struct {
+    logic [31:0] ph;
+    bit          pll;
+    logic [39:0] ffw;
+  } epoch_rec_t;
+  epoch_rec_t epoch_log[$];
+
+  function automatic servo_cfg_t model_cfg();
+    servo_cfg_t c;
+    c.servo_en = cfg_servo_en;
+    c.time_en = cfg_time_en;
+    c.align_en = cfg_align_en;
+    c.fll_gain = cfg_fll_gain;
+    c.freq_kp = cfg_freq_kp;
+    c.freq_ki = cfg_freq_ki;
+    c.time_kp = cfg_time_kp;
+    c.time_ki = cfg_time_ki;
+    c.align_gain = cfg_align_gain;
+    c.ffw_max = cfg_ffw_max;
+    c.ffw_dmax = cfg_ffw_dmax;
+    c.align_max = cfg_align_max;
+    c.trim_max = cfg_trim_max;
+    c.lock_ph_thr = cfg_lock_ph_thr;
+    c.unlock_ph_thr = cfg_unlock_ph_thr;
+    c.lock_ofs_thr = cfg_lock_ofs_thr;
+    c.unlock_ofs_thr = cfg_unlock_ofs_thr;
+    c.lock_cnt = cfg_lock_cnt;
+    c.align_thr = cfg_align_thr;
+    c.unalign_thr = cfg_unalign_thr;
+    c.exch_timeout = cfg_exch_timeout;
+    return c;
+  endfunction
+
+  task automatic check(bit ok, string what);
+    if (ok) passed++;
+    else begin
+      failed++;
+      $display("tb_servo: FAIL %s", what);
+    end
+  endtask
+
+  // Compare every output of this cycle
+  task automatic compare();
+    string diff;
+    servo_out_t e;
+    e = exp_now;
+    diff = "";
+    if (sts_servo_state !== e.state)
+      diff = {diff, $sformatf(" state %0d/%0d", sts_servo_state, e.state)};
+    if (sts_locked !== e.locked) diff = {diff, $sformatf(" locked %0b/%0b", sts_locked, e.locked)};
+    if (sts_aligned !== e.aligned)
+      diff = {diff, $sformatf(" aligned %0b/%0b", sts_aligned, e.aligned)};
+    if (sts_ref_ok !== e.ref_ok) diff = {diff, $sformatf(" ref_ok %0b/%0b", sts_ref_ok, e.ref_ok)};
+    if (sts_ffw !== e.ffw) diff = {diff, $sformatf(" sts_ffw %0d/%0d", $signed(sts_ffw), e.ffw)};
+    if (sts_trim !== e.trim)
+      diff = {diff, $sformatf(" sts_trim %0d/%0d", $signed(sts_trim), e.trim)};
+    if (sts_phase_err !== e.phase_err)
+      diff = {diff, $sformatf(" phase_err %0d/%0d", $signed(sts_phase_err), $signed(e.phase_err))};
+    if (sts_residue !== e.residue)
+      diff = {diff, $sformatf(" residue %0d/%0d", $signed(sts_residue), $signed(e.residue))};
+    if (slew_valid !== e.slew_valid)
+      diff = {diff, $sformatf(" slew_valid %0b/%0b", slew_valid, e.slew_valid)};
+    else if (e.slew_valid && slew_add !== e.slew_add)
+      diff = {diff, $sformatf(" slew_add %0d/%0d", $signed(slew_add), e.slew_add)};
+    if (align_valid !== e.align_valid)
+      diff = {diff, $sformatf(" align_valid %0b/%0b", align_valid, e.align_valid)};
+    else if (e.align_valid && align_move !== e.align_move)
+      diff = {diff, $sformatf(" align_move %0d/%0d", $signed(align_move), e.align_move)};
+    if (trim_valid !== e.trim_valid)
+      diff = {diff, $sformatf(" trim_valid %0b/%0b", trim_valid, e.trim_valid)};
+    else if (e.trim_valid && trim !== e.trim)
+      diff = {diff, $sformatf(" trim %0d/%0d", $signed(trim), e.trim)};
+    if (exch_reseed !== e.exch_reseed)
+      diff = {diff, $sformatf(" exch_reseed %0b/%0b", exch_reseed, e.exch_reseed)};
+    if (m_ffw_valid !== exp_ffw_valid)
+      diff = {diff, $sformatf(" m_ffw_valid %0b/%0b", m_ffw_valid, exp_ffw_valid)};
+    if (m_ffw_data !== exp_ffw_data)
+      diff = {diff, $sformatf(" m_ffw_data %0d/%0d", $signed(m_ffw_data), $signed(exp_ffw_data))};
+    if (diff != "") begin
+      mismatches++;
+      if (mismatches <= 20) $display("tb_servo: cycle %0d mismatch (seen/expected):%s", cyc, diff);
+    end
+  endtask
+
+  // Advance one cycle
+  task automatic step();
+    int rp;
+    bit expect_epoch;
+    if (compare_on && !rst) compare();
+
+    // Check the epoch timer against the reset
+    expect_epoch = !rst && compare_on && cyc > reset_end && ((cyc - reset_end) % EPOCH == 0);
+    if (compare_on && !rst && epoch !== expect_epoch) begin
+      epoch_errors++;
+      if (epoch_errors <= 5)
+        $display("tb_servo: cycle %0d epoch %0b expected %0b", cyc, epoch, expect_epoch);
+    end
+
+    if (rst) begin
+      model.reset();
+      ffw_port = new();
+      pending.delete();
+      exp_now = model.status();
+      exp_ffw_valid = 0;
+      exp_ffw_data = 0;
+      step_next = 0;
+      foreach (win_fdet_new[p]) win_fdet_new[p] = 0;
+      foreach (win_ph_sample[p]) win_ph_sample[p] = 0;
+      win_ofs_new = 0;
+      reset_end   = cyc + 1;
+    end else begin
+      // Run the update with the bank of the cycle after the epoch
+      if (step_next) begin
+        pending.push_back('{cyc - 1 + SERVO_LATENCY, model.step(captured, model_cfg())});
+        epoch_log.push_back('{captured.ph, model.did_pll, model.ffw});
+        hold_entries += model.did_hold_enter;
+        hold_exits += model.did_hold_exit;
+        step_next = 0;
+      end
+
+      // Collect the newest fdet and offset of the window
+      for (int p = 0; p < P; p++)
+      if (fdet_valid[p]) begin
+        win_fdet[p] = fdet[32*p+:32];
+        win_fdet_new[p] = 1;
+      end
+      for (int p = 0; p < P; p++) if (ph_sample[p]) win_ph_sample[p] = 1;
+      if (ofs_valid) begin
+        win_ofs = ofs;
+        win_ofs_new = 1;
+      end
+
+      // Capture the epoch inputs from the DUT's epoch pulse
+      if (epoch) begin
+        rp = int'(cfg_ref_port);
+        captured.ph = (rp < P) ? ph[32*rp+:32] : 32'd0;
+        captured.ph_ok = (rp < P) ? ph_ok[rp] : 1'b0;
+        captured.link = (rp < P) ? link[rp] : 1'b0;
+        captured.stopped = (rp < P) ? stopped[rp] : 1'b0;
+        captured.in_range = (rp < P) ? in_range[rp] : 1'b0;
+        captured.res = tod_res;
+        captured.fdet_new = (rp < P) ? win_fdet_new[rp] : 1'b0;
+        captured.fdet = (rp < P) ? win_fdet[rp] : 32'd0;
+        captured.ofs_new = win_ofs_new;
+        captured.ofs = win_ofs;
+        captured.ph_sample = (rp < P) ? win_ph_sample[rp] : 1'b0;
+        foreach (win_fdet_new[p]) win_fdet_new[p] = 0;
+        foreach (win_ph_sample[p]) win_ph_sample[p] = 0;
+        win_ofs_new = 0;
+        step_next   = 1;
+        n_epochs++;
+      end
+
+      // Expected outputs of the next cycle
+      ffw_port.tick(m_ffw_ready, exp_now.ffw);
+      exp_ffw_valid = ffw_port.valid;
+      exp_ffw_data = ffw_port.data;
+      exp_now.slew_valid = 0;
+      exp_now.align_valid = 0;
+      exp_now.trim_valid = 0;
+      exp_now.exch_reseed = 0;
+      if (pending.size() > 0 && pending[0].due == cyc + 1) exp_now = pending.pop_front().out;
+    end
+
+    // Note the PLL's frequency and the TOD move of this cycle
+    if (m_ffw_valid && m_ffw_ready) ffw_applied = m_ffw_data;
+    if (res_plant_on && align_valid) plant_res = plant_res - $signed(align_move);
+
+    compare_on = 1;
+    @(negedge clk);
+    cyc++;
+
+    // Advance the plants into the new cycle
+    if (plant_on) begin
+      plant_ph48 = plant_ph48 + 64'(ffw_applied) - plant_d48;
+      ph[32*cfg_ref_port+:32] = plant_ph48[47:16];
+    end
+    if (res_plant_on) tod_res = plant_res;
+    if (cyc > MAX_CYCLES) $fatal(1, "tb_servo: watchdog at cycle %0d", cyc);
+    fdet_valid = '0;
+    ofs_valid = 0;
+    commit_applied = 0;
+    ph_sample = '0;
+    drive_background();
+  endtask
+
+  // Per-cycle stimulus: fdet from the plant, offsets and other ports
+  task automatic drive_background();
+    int rp;
+    rp = int'(cfg_ref_port);
+    fdet_timer++;
+    if (fdet_timer >= fdet_period) begin
+      fdet_timer = $urandom_range(0, fdet_period / 4);
+      if (plant_on) begin
+        fdet[32*rp+:32] = 32'(sat((wide_t'(plant_d48) - wide_t'(ffw_applied)) >>> 8, 32));
+        fdet_valid[rp]  = 1;
+      end
+    end
+    beat_timer++;
+    if (beat_on && beat_timer >= EPOCH - 20) begin
+      beat_timer = $urandom_range(0, 40);
+      ph_sample[rp] = 1;
+    end
+    if (ofs_plant_on && (cyc % EPOCH) == 500 && $urandom_range(0, 99) < ofs_prob) begin
+      ofs = 64'(longint'(ofs_plant));
+      ofs_valid = 1;
+    end
+    for (int p = 0; p < P; p++)
+      if (p != rp) begin
+        if ($urandom_range(0, 199) == 0) begin
+          fdet[32*p+:32] = $urandom();
+          fdet_valid[p]  = 1;
+        end
+        if ($urandom_range(0, 99) == 0) ph[32*p+:32] = $urandom();
+        ph_sample[p] = ($urandom_range(0, 99) == 0);
+      end
+    if (ph_sample[rp]) last_ph_sample = cyc;
+    if (ofs_valid) last_ofs = cyc;
+  endtask
+
+  task automatic run_cycles(int n);
+    repeat (n) step();
+  endtask
+
+  // Run to the cycle after the next epoch's results
+  task automatic run_epochs(int n);
+    repeat (n) begin
+      step();
+      while (!epoch) step();
+    end
+    run_cycles(SERVO_LATENCY + 2);
+  endtask
+
+  task automatic end_test(string name);
+    run_cycles(8);
+    check(mismatches == 0, $sformatf("%s: %0d cycles differ from the model", name, mismatches));
+    if (mismatches == 0)
+      $display("tb_servo: %s matches the model (%0d epochs so far)", name, n_epochs);
+    mismatches = 0;
+  endtask
+
+  task automatic base_config();
+    cfg_servo_en = 0;
+    cfg_time_en = 0;
+    cfg_align_en = 0;
+    cfg_ref_port = 3'd2;
+    cfg_fll_gain = mk_gain(1, -7);
+    cfg_freq_kp = mk_gain(1, -4);
+    cfg_freq_ki = mk_gain(1, 0);
+    cfg_time_kp = mk_gain(1, 2);
+    cfg_time_ki = mk_gain(1, 4);
+    cfg_align_gain = mk_gain(1, 2);
+    cfg_ffw_max = 32'h7FFF_FFFF;
+    cfg_ffw_dmax = 32'hFFFF_FFFF;
+    cfg_align_max = 32'h0010_0000;
+    cfg_trim_max = 32'h7FFF_FFFF;
+    cfg_lock_ph_thr = 32'h0040_0000;
+    cfg_unlock_ph_thr = 32'h0100_0000;
+    cfg_lock_ofs_thr = 32'h0001_0000;
+    cfg_unlock_ofs_thr = 32'h0010_0000;
+    cfg_lock_cnt = 8;
+    cfg_align_thr = 32'h0040_0000;
+    cfg_unalign_thr = 32'h0100_0000;
+    cfg_exch_timeout = 0;
+  endtask
+
+  task automatic port_defaults();
+    ph = '0;
+    ph_ok = '1;
+    ph_sample = '0;
+    fdet = '0;
+    fdet_valid = '0;
+    in_range = '1;
+    stopped = '0;
+    link = '1;
+    tod_res = 0;
+    slew_rem = 0;
+    ofs_valid = 0;
+    ofs = 0;
+    m_ffw_ready = 1;
+    commit_applied = 0;
+  endtask
+
+  task automatic do_reset();
+    rst = 1;
+    run_cycles(4);
+    rst = 0;
+    plant_on = 0;
+    res_plant_on = 0;
+    ofs_plant_on = 0;
+    ffw_applied = 0;
+  endtask
+
+  // Wait for the cycle after an epoch, where a commit takes effect
+  task automatic to_commit();
+    while (!epoch) step();
+    step();
+    commit_applied = 1;
+  endtask
+
+  // Start the plant at a frequency offset in ppm
+  task automatic start_plant(real ppm);
+    plant_d48 = longint'(ppm * 1.0e-6 * (2.0 ** 48));
+    plant_ph48 = longint'($urandom()) <<< 16;
+    ffw_applied = 0;
+    plant_on = 1;
+  endtask
+
+  // Offset plant of the time loop, stepped every cycle
+  real ofs_drift = 0.0;
+  real trim_now = 0.0;
+  always @(negedge clk)
+    if (ofs_plant_on) begin
+      if (slew_valid) ofs_plant = ofs_plant + real'($signed(slew_add)) / (2.0 ** 32);
+      if (trim_valid) trim_now = real'($signed(trim));
+      ofs_plant = ofs_plant + ofs_drift + trim_now / (2.0 ** 32);
+    end
+
+  task automatic t_free();
+    $display("tb_servo: test free running after reset");
+    base_config();
+    port_defaults();
+    do_reset();
+    run_epochs(3);
+    check(sts_servo_state == ST_FREE && sts_ffw == 0 && sts_trim == 0, "free state holds zero");
+    end_test("free");
+  endtask
+
+  // Acquire from a frequency offset; ph_ok is held low for the first epochs
+  task automatic t_acquire(real ppm, int ok_delay, int epochs);
+    logic signed [39:0] target;
+    $display("tb_servo: test acquisition from %0.1f ppm", ppm);
+    base_config();
+    port_defaults();
+    do_reset();
+    start_plant(ppm);
+    ph_ok[cfg_ref_port] = (ok_delay == 0);
+    cfg_servo_en = 1;
+    run_epochs(ok_delay);
+    check(ok_delay == 0 || sts_servo_state == ST_FLL, $sformatf(
+          "FLL before ph_ok (state %0d)", sts_servo_state));
+    ph_ok[cfg_ref_port] = 1;
+    run_epochs(epochs);
+    target = 40'(plant_d48);
+    check(sts_servo_state == ST_PLL, $sformatf("phase lock state %0d", sts_servo_state));
+    check(sts_locked == 1, "locked after acquisition");
+    check(abs_w(wide_t'($signed(sts_ffw)) - wide_t'(target)) < abs_w(wide_t'(target)) / 1000 + 64,
+          $sformatf("FFW %0d near the reference offset %0d", $signed(sts_ffw), target));
+    end_test($sformatf("acquisition %0.1f ppm", ppm));
+  endtask
+
+  // Phase step or ramp compared with the floating-point loop
+  task automatic t_float(bit ramp);
+    int first, k;
+    real bound, worst;
+    bit clamped;
+    $display("tb_servo: test phase %s against the floating-point loop", ramp ? "ramp" : "step");
+    to_commit();
+    cfg_freq_kp = mk_gain(33, 1);
+    cfg_freq_ki = mk_gain(3, 2);
+    run_epochs(1);
+    flt.set_gains(cfg_fll_gain, cfg_freq_kp, cfg_freq_ki, cfg_time_kp, cfg_time_ki);
+    flt.sp  = real'(model.sp);
+    flt.i_f = real'(model.i_f);
+    flt.ffw = real'(model.ffw);
+    first   = epoch_log.size();
+    if (ramp) plant_d48 = plant_d48 + longint'(2.0e-6 * (2.0 ** 48));
+    else plant_ph48 = plant_ph48 + (64'sd1 <<< 43);
+    clamped = 0;
+    worst = 0.0;
+    k = 0;
+    repeat (100) begin
+      run_epochs(1);
+      clamped |= model.hit_ffw_max | model.hit_ffw_dmax;
+    end
+    for (int i = first; i < epoch_log.size(); i++) begin
+      real d;
+      if (!epoch_log[i].pll) continue;
+      k++;
+      void'(flt.pll_step(real'(epoch_log[i].ph)));
+      d = real'($signed(epoch_log[i].ffw)) - flt.ffw;
+      if (k <= 2)
+        $display(
+            "tb_servo: float %0d ph %0d sp %0.1f i_f %0.1f ffw %0.1f fixed %0d",
+            k,
+            epoch_log[i].ph,
+            flt.sp,
+            flt.i_f,
+            flt.ffw,
+            $signed(
+                epoch_log[i].ffw
+            )
+        );
+      bound = 0.5 * (k + 1);
+      if (d < 0) d = -d;
+      if (d > worst) worst = d;
+      if (d > bound) begin
+        check(0, $sformatf(
+              "float %s epoch %0d: FFW %0d float %0.3f bound %0.1f",
+              ramp ? "ramp" : "step",
+              k,
+              $signed(
+                  epoch_log[i].ffw
+              ),
+              flt.ffw,
+              bound
+              ));
+        break;
+      end
+    end
+    $display("tb_servo: float %s over %0d epochs, worst difference %0.3f LSB",
+             ramp ? "ramp" : "step", k, worst);
+    check(k >= 95 && !clamped, $sformatf(
+          "float %s ran %0d unclamped updates", ramp ? "ramp" : "step", k));
+    check(sts_locked == 1, $sformatf("locked again after the %s", ramp ? "ramp" : "step"));
+    end_test(ramp ? "phase ramp" : "phase step");
+  endtask
+
+  // Lock hysteresis with phase disturbances
+  task automatic t_hysteresis();
+    $display("tb_servo: test lock hysteresis");
+    check(sts_locked == 1, "locked before the disturbances");
+    plant_ph48 = plant_ph48 - (64'sd3 <<< 38);
+    run_epochs(1);
+    check(sts_locked == 1, $sformatf(
+          "still locked between the thresholds (e %0d)", $signed(sts_phase_err)));
+    plant_ph48 = plant_ph48 - (64'sd5 <<< 40);
+    run_epochs(1);
+    check(sts_locked == 0, $sformatf(
+          "unlocked beyond the unlock threshold (e %0d)", $signed(sts_phase_err)));
+    run_epochs(80);
+    check(sts_locked == 1, "locked again");
+    end_test("hysteresis");
+  endtask
+
+  // FFW held while the PLL does not take it
+  task automatic t_ready_low();
+    $display("tb_servo: test m_ffw_ready held low");
+    m_ffw_ready = 0;
+    plant_d48   = plant_d48 + longint'(1.0e-6 * (2.0 ** 48));
+    run_epochs(6);
+    check(m_ffw_valid == 1, "transfer waiting while ready is low");
+    m_ffw_ready = 1;
+    run_epochs(20);
+    end_test("ready low");
+  endtask
+
+  // Reference loss, ph_ok loss and servo disable
+  task automatic t_ref_loss();
+    $display("tb_servo: test reference loss and hold");
+    link[cfg_ref_port] = 0;
+    run_epochs(2);
+    check(sts_ref_ok == 0 && sts_locked == 0 && sts_servo_state == ST_HOLD,
+          "holdover without link");
+    link[cfg_ref_port] = 1;
+    stopped[cfg_ref_port] = 1;
+    run_epochs(1);
+    stopped[cfg_ref_port]  = 0;
+    in_range[cfg_ref_port] = 0;
+    run_epochs(1);
+    in_range[cfg_ref_port] = 1;
+    ph_ok[cfg_ref_port] = 0;
+    run_epochs(2);
+    ph_ok[cfg_ref_port] = 1;
+    run_epochs(30);
+    check(sts_locked == 1, "locked after the reference returns");
+    end_test("reference loss");
+  endtask
+
+  // First epoch cycle at or after cycle c
+  function automatic longint epoch_at_or_after(longint c);
+    longint k;
+    k = (c - reset_end + EPOCH - 1) / EPOCH;
+    if (k < 1) k = 1;
+    return reset_end + k * EPOCH;
+  endfunction
+
+  // Step until the state reads s, and return the first cycle that shows it
+  task automatic wait_state(logic [2:0] s, int max_epochs, output longint at);
+    longint limit;
+    limit = cyc + longint'(max_epochs) * EPOCH;
+    while (sts_servo_state !== s && cyc < limit) step();
+    at = (sts_servo_state === s) ? cyc : -1;
+  endtask
+
+  // Holdover from one loss cause, then exit and lock again
+  typedef enum {
+    LOSS_LINK,
+    LOSS_STOPPED,
+    LOSS_RANGE,
+    LOSS_PH_SAMPLE,
+    LOSS_EXCH
+  } loss_t;
+
+  int hold_dmax_hits = 0;
+
+  task automatic t_holdover(loss_t cause);
+    longint c, at, expect_at;
+    logic signed [39:0] prev_ffw, avg, dmax, entry_ffw;
+    bit step_ok, reseed_seen;
+    int epochs;
+    $display("tb_servo: test holdover on %s", cause.name());
+    for (epochs = 0; epochs < 200 && !(sts_servo_state == ST_PLL && sts_locked); epochs++)
+      run_epochs(1);
+    check(sts_servo_state == ST_PLL && sts_locked == 1, $sformatf(
+          "%s: locked before the loss, after %0d epochs", cause.name(), epochs));
+    ofs_prob  = 100;
+
+    // Pull the FFW away from its average with a small frequency step
+    plant_d48 = plant_d48 + longint'(0.2e-6 * (2.0 ** 48));
+    run_epochs(3);
+    dmax = 40'(abs_w(wide_t'(model.ffw) - wide_t'(model.ffw_avg)) / 4 + 1);
+    check(sts_locked == 1 && dmax > 16, $sformatf(
+          "%s: locked with FFW %0d away from the average %0d",
+          cause.name(),
+          $signed(
+              sts_ffw
+          ),
+          model.ffw_avg
+          ));
+
+    // Tight rate limit and the exchange timeout
+    to_commit();
+    cfg_ffw_dmax = 32'(dmax);
+    if (cause == LOSS_EXCH) cfg_exch_timeout = 3;
+    run_cycles(300);
+
+    // Apply the cause mid-epoch
+    c = cyc;
+    case (cause)
+      LOSS_LINK: link[cfg_ref_port] = 0;
+      LOSS_STOPPED: stopped[cfg_ref_port] = 1;
+      LOSS_RANGE: in_range[cfg_ref_port] = 0;
+      LOSS_PH_SAMPLE: beat_on = 0;
+      LOSS_EXCH: ofs_plant_on = 0;
+      default: ;
+    endcase
+    case (cause)
+      LOSS_PH_SAMPLE: expect_at = epoch_at_or_after(last_ph_sample) + 8 * EPOCH + SERVO_LATENCY;
+      LOSS_EXCH: expect_at = epoch_at_or_after(last_ofs) + 3 * EPOCH + SERVO_LATENCY;
+      default: expect_at = epoch_at_or_after(c) + SERVO_LATENCY;
+    endcase
+
+    // Drop ph_ok as the tracker does after two beat periods without a sample
+    if (cause == LOSS_PH_SAMPLE) begin
+      run_epochs(3);
+      ph_ok[cfg_ref_port] = 0;
+      check(sts_servo_state == ST_PLL, "PLL holds while the samples are missing");
+    end
+
+    // Measure the entry and its FFW step
+    prev_ffw = $signed(sts_ffw);
+    while (sts_servo_state != ST_HOLD && cyc < expect_at + 12 * EPOCH) begin
+      prev_ffw = $signed(sts_ffw);
+      step();
+    end
+    at = cyc;
+    entry_ffw = $signed(sts_ffw);
+    avg = model.ffw_avg;
+    check(sts_servo_state == ST_HOLD && at == expect_at, $sformatf(
+          "%s: holdover in cycle %0d, %0d cycles after the loss, expected %0d",
+          cause.name(),
+          at,
+          at - c,
+          expect_at
+          ));
+    check(sts_locked == 0 && sts_aligned == 0, $sformatf("%s: lock clear in holdover", cause.name()
+          ));
+    check(abs_w(wide_t'(entry_ffw) - wide_t'(prev_ffw)) <= wide_t'(dmax), $sformatf(
+          "%s: entry moves the FFW from %0d to %0d within FFW_DMAX %0d",
+          cause.name(),
+          prev_ffw,
+          entry_ffw,
+          dmax
+          ));
+    if (model.hit_ffw_dmax) hold_dmax_hits++;
+    check(sts_trim == model.trim_avg, $sformatf(
+          "%s: trim %0d frozen at its average %0d", cause.name(), $signed(sts_trim), model.trim_avg
+          ));
+
+    if (cause == LOSS_EXCH) begin
+      // The reference stays usable, so the first epoch in holdover leaves it
+      ofs_plant_on = 1;
+      expect_at = at + EPOCH;
+    end else begin
+      // FFW moves to the average within FFW_DMAX per epoch
+      step_ok = 1;
+      for (epochs = 1; epochs < 8 && $signed(sts_ffw) != avg; epochs++) begin
+        prev_ffw = $signed(sts_ffw);
+        run_epochs(1);
+        if (model.hit_ffw_dmax) hold_dmax_hits++;
+        if (abs_w(wide_t'($signed(sts_ffw)) - wide_t'(prev_ffw)) > wide_t'(dmax)) step_ok = 0;
+        if (sts_servo_state != ST_HOLD || sts_locked) step_ok = 0;
+      end
+      check(step_ok && $signed(sts_ffw) == avg, $sformatf(
+            "%s: FFW reached the average %0d from %0d in %0d epochs within FFW_DMAX %0d (now %0d)",
+            cause.name(),
+            avg,
+            prev_ffw,
+            epochs,
+            dmax,
+            $signed(
+                sts_ffw
+            )
+            ));
+      $display("tb_servo: %s FFW %0d to the average %0d in %0d epochs", cause.name(), prev_ffw,
+               avg, epochs);
+      run_epochs(2);
+      check(sts_servo_state == ST_HOLD && $signed(sts_ffw) == avg, $sformatf(
+            "%s: FFW holds the average", cause.name()));
+
+      // Restore the reference
+      run_cycles(200);
+      c = cyc;
+      case (cause)
+        LOSS_LINK: link[cfg_ref_port] = 1;
+        LOSS_STOPPED: stopped[cfg_ref_port] = 0;
+        LOSS_RANGE: in_range[cfg_ref_port] = 1;
+        LOSS_PH_SAMPLE: begin
+          beat_on = 1;
+          ph_ok[cfg_ref_port] = 1;
+        end
+        default: ;
+      endcase
+      expect_at = epoch_at_or_after(c) + SERVO_LATENCY;
+    end
+
+    // Exit to FLL with a re-seed pulse
+    reseed_seen = 0;
+    while (sts_servo_state == ST_HOLD && cyc < expect_at + 4) begin
+      step();
+      reseed_seen |= exch_reseed;
+    end
+    check(sts_servo_state == ST_FLL && cyc == expect_at && reseed_seen, $sformatf(
+          "%s: exit to state %0d in cycle %0d, expected FLL in %0d, reseed %0b",
+          cause.name(),
+          sts_servo_state,
+          cyc,
+          expect_at,
+          reseed_seen
+          ));
+    to_commit();
+    cfg_ffw_dmax = 32'hFFFF_FFFF;
+    cfg_exch_timeout = 0;
+    run_epochs(40);
+    check(sts_servo_state == ST_PLL && sts_locked == 1, $sformatf(
+          "%s: locked again after holdover", cause.name()));
+    plant_d48 = plant_d48 - longint'(0.2e-6 * (2.0 ** 48));
+    ofs_prob  = 90;
+    run_epochs(30);
+    end_test($sformatf("holdover %s", cause.name()));
+  endtask
+
+  // Alignment of the TOD grid
+  task automatic t_align();
+    $display("tb_servo: test alignment");
+    plant_res = 32'sh0100_0000;
+    res_plant_on = 1;
+    to_commit();
+    cfg_align_en = 1;
+    run_epochs(60);
+    check(sts_aligned == 1, $sformatf("aligned (residue %0d)", $signed(sts_residue)));
+    plant_res = plant_res + 32'sh0200_0000;
+    run_epochs(1);
+    check(sts_aligned == 0, "unaligned after a residue jump");
+    run_epochs(40);
+    check(sts_aligned == 1, "aligned again");
+    end_test("alignment");
+  endtask
+
+  // Time loop on offsets with the trim clamp
+  task automatic t_time_loop();
+    bit hit, held;
+    $display("tb_servo: test time loop, trim clamp and conditional integration");
+    to_commit();
+    cfg_time_en = 1;
+    cfg_time_kp = mk_gain(3, 3);
+    cfg_time_ki = mk_gain(1, -16);
+    ofs_plant = 5.0e6;
+    ofs_drift = 0.25;
+    ofs_plant_on = 1;
+    run_epochs(80);
+    check(sts_locked == 1, $sformatf("locked with the time loop (offset %0.1f)", ofs_plant));
+    to_commit();
+    cfg_trim_max = 32'h0000_0100;
+    ofs_drift = 4.0;
+    hit = 0;
+    held = 0;
+    repeat (30) begin
+      run_epochs(1);
+      hit |= model.hit_trim_max;
+      held |= model.held_i_t;
+    end
+    check(hit && held, $sformatf("trim clamp %0b and held integrator %0b reached", hit, held));
+    to_commit();
+    cfg_trim_max = 32'h7FFF_FFFF;
+    ofs_drift = 0.25;
+    run_epochs(60);
+    end_test("time loop");
+  endtask
+
+  // FFW range and rate limits
+  task automatic t_ffw_limits();
+    bit hit_max, hit_dmax, held;
+    $display("tb_servo: test FFW range and rate limits");
+    to_commit();
+    cfg_ffw_max = 32'(longint'(15.0e-6 * (2.0 ** 40)));
+    hit_max = 0;
+    held = 0;
+    repeat (20) begin
+      run_epochs(1);
+      hit_max |= model.hit_ffw_max;
+      held |= model.held_i_f;
+    end
+    check(hit_max && held, $sformatf("FFW clamp %0b and held integrator %0b reached", hit_max, held
+          ));
+    check($signed(sts_ffw) == (plant_d48 > 0 ? 1 : -1) * (longint'(cfg_ffw_max) <<< 8), $sformatf(
+          "FFW at the clamp %0d", $signed(sts_ffw)));
+    to_commit();
+    cfg_ffw_max = 32'h7FFF_FFFF;
+    cfg_ffw_dmax = 32'd4096;
+    hit_dmax = 0;
+    repeat (20) begin
+      run_epochs(1);
+      hit_dmax |= model.hit_ffw_dmax;
+    end
+    check(hit_dmax, "FFW rate limit reached");
+    to_commit();
+    cfg_ffw_dmax = 32'hFFFF_FFFF;
+    run_epochs(60);
+    end_test("FFW limits");
+  endtask
+
+  task automatic t_disable();
+    $display("tb_servo: test servo disable");
+    to_commit();
+    cfg_servo_en = 0;
+    run_epochs(1);
+    check(sts_servo_state == ST_FREE && sts_ffw == 0 && sts_trim == 0, "disable clears the loops");
+    run_cycles(4);
+    check(m_ffw_data == 0, "zero FFW offered after disable");
+    end_test("disable");
+  endtask
+
+  // Random inputs and configurations
+  function automatic logic [`MTO_GAIN_W-1:0] random_gain();
+    int s;
+    case ($urandom_range(
+        0, 3
+    ))
+      0: s = $urandom_range(0, 95) - 32;
+      1: s = $urandom_range(0, 8) - 4;
+      default: s = $urandom_range(0, 20) - 10;
+    endcase
+    return mk_gain($urandom_range(0, 65535), s);
+  endfunction
+
+  function automatic logic [31:0] random_limit();
+    case ($urandom_range(
+        0, 3
+    ))
+      0: return $urandom();
+      1: return $urandom_range(0, 1 << 16);
+      2: return 32'hFFFF_FFFF;
+      default: return $urandom_range(0, 1 << 26);
+    endcase
+  endfunction
+
+  task automatic random_commit();
+    cfg_servo_en = ($urandom_range(0, 9) != 0);
+    cfg_time_en  = $urandom_range(0, 1);
+    cfg_align_en = $urandom_range(0, 1);
+    if ($urandom_range(0, 4) == 0) cfg_ref_port = $urandom_range(0, P - 1);
+    cfg_fll_gain = random_gain();
+    cfg_freq_kp = random_gain();
+    cfg_freq_ki = random_gain();
+    cfg_time_kp = random_gain();
+    cfg_time_ki = random_gain();
+    cfg_align_gain = random_gain();
+    cfg_ffw_max = random_limit();
+    cfg_ffw_dmax = random_limit();
+    cfg_align_max = $urandom_range(0, 32'h1000_0000);
+    cfg_trim_max = random_limit();
+    cfg_lock_ph_thr = random_limit();
+    cfg_unlock_ph_thr = random_limit();
+    cfg_lock_ofs_thr = random_limit();
+    cfg_unlock_ofs_thr = random_limit();
+    cfg_lock_cnt = $urandom_range(0, 12);
+    cfg_align_thr = random_limit();
+    cfg_unalign_thr = random_limit();
+    cfg_exch_timeout = ($urandom_range(0, 1) != 0) ? 16'd0 : 16'($urandom_range(1, 6));
+  endtask
+
+  task automatic t_random(int epochs, int seed);
+    int rp;
+    $display("tb_servo: random inputs, seed %0d, %0d epochs", seed, epochs);
+    void'($urandom(seed));
+    base_config();
+    port_defaults();
+    do_reset();
+    beat_on = 0;
+    cfg_servo_en = 1;
+    for (int e = 0; e < epochs; e++) begin
+      if ($urandom_range(0, 7) == 0) begin
+        to_commit();
+        random_commit();
+      end
+      for (int c = 0; c < EPOCH; c++) begin
+        rp = int'(cfg_ref_port);
+        if ($urandom_range(0, 199) == 0) ph[32*rp+:32] = $urandom();
+        else if ($urandom_range(0, 19) == 0)
+          ph[32*rp+:32] = ph[32*rp+:32] + 32'($urandom_range(0, 1 << 24)) - 32'(1 << 23);
+        if ($urandom_range(0, 499) == 0) ph_ok[rp] = ~ph_ok[rp];
+        ph_sample[rp] = ($urandom_range(0, 1499) == 0);
+        if ($urandom_range(0, 1999) == 0) link[rp] = ~link[rp];
+        if ($urandom_range(0, 1999) == 0) stopped[rp] = ~stopped[rp];
+        if ($urandom_range(0, 1999) == 0) in_range[rp] = ~in_range[rp];
+        if ($urandom_range(0, 399) == 0) begin
+          fdet[32*rp+:32] = ($urandom_range(0, 1) != 0) ? $urandom() :
+              32'($urandom_range(0, 1 << 28)) - 32'(1 << 27);
+          fdet_valid[rp] = 1;
+        end
+        if ($urandom_range(0, 599) == 0) begin
+          ofs = ($urandom_range(0, 3) == 0) ? {$urandom(), $urandom()} :
+              64'($urandom_range(0, 1 << 22)) - 64'(1 << 21);
+          ofs_valid = 1;
+        end
+        if ($urandom_range(0, 99) == 0)
+          tod_res = ($urandom_range(
+              0, 3
+          ) == 0) ? $urandom() : $urandom_range(
+              0, 1 << 23
+          ) - (1 << 22);
+        if ($urandom_range(0, 49) == 0) m_ffw_ready = ($urandom_range(0, 3) != 0);
+        if ($urandom_range(0, 9) == 0) slew_rem = {$urandom(), $urandom()};
+        step();
+      end
+      if (e % 100 == 99)
+        $display(
+            "tb_servo: random epoch %0d, state %0d, mismatching cycles %0d",
+            e + 1,
+            sts_servo_state,
+            mismatches
+        );
+    end
+    m_ffw_ready = 1;
+    beat_on = 1;
+    end_test($sformatf("random seed %0d", seed));
+  endtask
+
+  task automatic run_all();
+    t_free();
+    t_acquire(20.0, 5, 80);
+    t_float(0);
+    t_float(1);
+    t_hysteresis();
+    t_ready_low();
+    t_ref_loss();
+    t_align();
+    t_time_loop();
+    t_ffw_limits();
+    t_holdover(LOSS_LINK);
+    t_holdover(LOSS_STOPPED);
+    t_holdover(LOSS_RANGE);
+    t_holdover(LOSS_PH_SAMPLE);
+    t_holdover(LOSS_EXCH);
+    check(hold_dmax_hits > 0, $sformatf("FFW_DMAX limited %0d holdover moves", hold_dmax_hits));
+    t_disable();
+    t_acquire(-20.0, 5, 80);
+    t_acquire(20.0, 0, 80);
+    hold_entries = 0;
+    hold_exits   = 0;
+    for (int s = 1; s <= 3; s++) t_random(300, s);
+    $display("tb_servo: random runs entered holdover %0d times and left it %0d times",
+             hold_entries, hold_exits);
+    check(hold_entries > 0 && hold_exits > 0, "random runs enter and leave holdover");
+    check(epoch_errors == 0, $sformatf("epoch pulse off schedule %0d times", epoch_errors));
+  endtask
+
+  initial begin
+    model = new(N);
+    ffw_port = new();
+    flt = new();
+    base_config();
+    port_defaults();
+    plant_d48   = 0;
+    plant_ph48  = 0;
+    ffw_applied = 0;
+    @(negedge clk);
+    run_all();
+    $display("tb_servo: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_servo: %0d checks failed", failed);
+    $finish;
+  end
+endmodule
