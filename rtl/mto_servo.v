@@ -30,9 +30,9 @@ module mto_servo #(
     input wire [            7:0] cfg_lock_cnt,
     input wire [           31:0] cfg_align_thr,
     input wire [           31:0] cfg_unalign_thr,
-    // Used by holdover and reconfiguration, which are not part of this release
-    /* verilator lint_off UNUSEDSIGNAL */
     input wire [           15:0] cfg_exch_timeout,
+    // Used by reconfiguration, which is not part of this release
+    /* verilator lint_off UNUSEDSIGNAL */
     input wire                   commit_applied,
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -40,10 +40,7 @@ module mto_servo #(
 
     input wire [  `MTO_PH_W*NUM_PORTS-1:0] ph,
     input wire [            NUM_PORTS-1:0] ph_ok,
-    // Used by holdover, which is not part of this release
-    /* verilator lint_off UNUSEDSIGNAL */
     input wire [            NUM_PORTS-1:0] ph_sample,
-    /* verilator lint_on UNUSEDSIGNAL */
     input wire [`MTO_FDET_W*NUM_PORTS-1:0] fdet,
     input wire [            NUM_PORTS-1:0] fdet_valid,
     input wire [            NUM_PORTS-1:0] in_range,
@@ -91,6 +88,7 @@ module mto_servo #(
   localparam [2:0] ST_FREE = 3'd0;
   localparam [2:0] ST_FLL = 3'd1;
   localparam [2:0] ST_PLL = 3'd2;
+  localparam [2:0] ST_HOLD = 3'd3;
 
   // Update sequence, in cycles after the epoch cycle
   localparam SEQ_W = 7;
@@ -111,6 +109,15 @@ module mto_servo #(
 
   // An FFW change per epoch is within FFW_DMAX, so 33 bits signed
   localparam STEP_W = 33;
+
+  // Eight empty epochs span two beat periods anywhere in range
+  localparam PH_GAP_W = 4;
+  localparam [PH_GAP_W-1:0] PH_GAP_LOST = 4'd8;
+  localparam OFS_GAP_W = 16;
+
+  // Running averages move by 1/16 of the difference per locked epoch
+  localparam AVG_LOG2 = 4;
+  localparam [63:0] AVG_HALF = 64'd1 << (AVG_LOG2 - 1);
 
   // ------------------------------------------------------------------
   // Epoch timer
@@ -143,11 +150,13 @@ module mto_servo #(
   wire [FDET_W-1:0] ref_fdet = fdet[FDET_W*ref_port+:FDET_W];
   wire ref_fdet_valid = fdet_valid[ref_port];
   wire ref_usable = link[ref_port] && !stopped[ref_port] && in_range[ref_port];
+  wire ref_ph_sample = ph_sample[ref_port];
 
   reg [FDET_W-1:0] fdet_hold_reg;
   reg fdet_new_reg;
   reg [OFS_W-1:0] ofs_hold_reg;
   reg ofs_new_reg;
+  reg ph_seen_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -155,7 +164,9 @@ module mto_servo #(
       fdet_new_reg  <= 1'b0;
       ofs_hold_reg  <= {OFS_W{1'b0}};
       ofs_new_reg   <= 1'b0;
+      ph_seen_reg   <= 1'b0;
     end else begin
+      ph_seen_reg <= (ph_seen_reg || ref_ph_sample) && !epoch_reg;
       if (ref_fdet_valid) begin
         fdet_hold_reg <= ref_fdet;
       end
@@ -176,6 +187,7 @@ module mto_servo #(
   reg              smp_fdet_new_reg;
   reg [ OFS_W-1:0] smp_ofs_reg;
   reg              smp_ofs_new_reg;
+  reg              smp_ph_seen_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -187,6 +199,7 @@ module mto_servo #(
       smp_fdet_new_reg <= 1'b0;
       smp_ofs_reg      <= {OFS_W{1'b0}};
       smp_ofs_new_reg  <= 1'b0;
+      smp_ph_seen_reg  <= 1'b0;
     end else if (epoch_reg) begin
       smp_ph_reg       <= ref_ph;
       smp_ph_ok_reg    <= ph_ok[ref_port];
@@ -196,6 +209,7 @@ module mto_servo #(
       smp_fdet_new_reg <= fdet_new_reg || ref_fdet_valid;
       smp_ofs_reg      <= ofs_valid ? ofs : ofs_hold_reg;
       smp_ofs_new_reg  <= ofs_new_reg || ofs_valid;
+      smp_ph_seen_reg  <= ph_seen_reg || ref_ph_sample;
     end
   end
 
@@ -232,6 +246,10 @@ module mto_servo #(
   reg  [                     7:0] align_cnt_reg;
   reg                             locked_reg;
   reg                             aligned_reg;
+  reg  [               FFW_W-1:0] ffw_avg_reg;
+  reg  [              TRIM_W-1:0] trim_avg_reg;
+  reg  [            PH_GAP_W-1:0] ph_gap_reg;
+  reg  [           OFS_GAP_W-1:0] ofs_gap_reg;
 
   // ------------------------------------------------------------------
   // Errors and magnitudes. These and the loop terms below run freely and settle
@@ -274,6 +292,44 @@ module mto_servo #(
     align_in_reg <= res_abs_reg < {1'b0, cfg_align_thr};
     align_out_reg <= res_abs_reg > {1'b0, cfg_unalign_thr};
   end
+
+  // ------------------------------------------------------------------
+  // Reference judgement
+
+  wire pll_mode = state_reg == ST_PLL;
+  wire hold_mode = state_reg == ST_HOLD;
+
+  reg [PH_GAP_W-1:0] ph_gap_new_reg;
+  reg [OFS_GAP_W-1:0] ofs_gap_new_reg;
+  reg ph_lost_reg;
+  reg ofs_lost_reg;
+
+  always @(posedge clk) begin
+    // Gap counts of this epoch
+    if (!pll_mode || smp_ph_seen_reg) begin
+      ph_gap_new_reg <= {PH_GAP_W{1'b0}};
+    end else if (&ph_gap_reg) begin
+      ph_gap_new_reg <= ph_gap_reg;
+    end else begin
+      ph_gap_new_reg <= ph_gap_reg + 1'b1;
+    end
+    if (!pll_mode || smp_ofs_new_reg || !cfg_time_en) begin
+      ofs_gap_new_reg <= {OFS_GAP_W{1'b0}};
+    end else if (&ofs_gap_reg) begin
+      ofs_gap_new_reg <= ofs_gap_reg;
+    end else begin
+      ofs_gap_new_reg <= ofs_gap_reg + 1'b1;
+    end
+
+    // Loss causes other than ref_ok
+    ph_lost_reg <= ph_gap_new_reg >= PH_GAP_LOST;
+    ofs_lost_reg <= cfg_time_en && (cfg_exch_timeout != {OFS_GAP_W{1'b0}}) &&
+                    (ofs_gap_new_reg >= cfg_exch_timeout);
+  end
+
+  wire              ref_lost = !smp_ref_ok_reg || ph_lost_reg || ofs_lost_reg;
+  wire              hold_exit = hold_mode && smp_ref_ok_reg && smp_ph_ok_reg;
+  wire              hold_move = (pll_mode && ref_lost) || (hold_mode && !hold_exit);
 
   // ------------------------------------------------------------------
   // Gains through the shared multiplier
@@ -350,10 +406,26 @@ module mto_servo #(
   // ------------------------------------------------------------------
   // Frequency loop
 
-  wire        pll_mode = state_reg == ST_PLL;
   wire [63:0] ffw_wide = {{(64 - FFW_W) {ffw_reg[FFW_W-1]}}, ffw_reg};
+  wire [63:0] ffw_avg_wide = {{(64 - FFW_W) {ffw_avg_reg[FFW_W-1]}}, ffw_avg_reg};
   wire [63:0] freq_try;
   wire [63:0] ffw_raw;
+  reg  [63:0] raw_a;
+  reg  [63:0] raw_b;
+
+  // Holdover aims at ffw_avg through the same limits
+  always @* begin
+    if (hold_move) begin
+      raw_a = ffw_avg_wide;
+      raw_b = 64'd0;
+    end else if (pll_mode) begin
+      raw_a = gain_kp_reg;
+      raw_b = freq_try;
+    end else begin
+      raw_a = ffw_wide;
+      raw_b = gain_fll_reg;
+    end
+  end
 
   // I_f + k_f
   mto_servo_add u_add_int (
@@ -364,11 +436,11 @@ module mto_servo #(
       .y  (freq_try)
   );
 
-  // p_f + i_try, or ffw + gain(FLL_GAIN, fdet)
+  // p_f + i_try, ffw + gain(FLL_GAIN, fdet) or ffw_avg
   mto_servo_add u_add_raw (
       .clk(clk),
-      .a  (pll_mode ? gain_kp_reg : ffw_wide),
-      .b  (pll_mode ? freq_try : gain_fll_reg),
+      .a  (raw_a),
+      .b  (raw_b),
       .sub(1'b0),
       .y  (ffw_raw)
   );
@@ -495,7 +567,10 @@ module mto_servo #(
   wire fll_ready = smp_ref_ok_reg && smp_fdet_new_reg;
   wire handover = servo_on && (state_reg == ST_FLL) && fll_ready && fdet_small_reg && smp_ph_ok_reg;
   wire fll_update = servo_on && (state_reg == ST_FLL) && fll_ready && !handover;
-  wire pll_update = servo_on && (state_reg == ST_PLL) && smp_ref_ok_reg && smp_ph_ok_reg;
+  wire pll_update = servo_on && pll_mode && !ref_lost && smp_ph_ok_reg;
+  wire hold_enter = servo_on && pll_mode && ref_lost;
+  wire hold_stay = servo_on && hold_mode && !hold_exit;
+  wire hold_leave = servo_on && hold_exit;
   wire time_update = pll_update && cfg_time_en && smp_ofs_new_reg;
   wire align_update = pll_update && cfg_align_en;
 
@@ -542,6 +617,46 @@ module mto_servo #(
     end
   end
 
+  // ------------------------------------------------------------------
+  // Holdover values
+
+  wire signed [TRIM_W:0] trim_avg_wide = {trim_avg_reg[TRIM_W-1], trim_avg_reg};
+  wire signed [TRIM_W:0] trim_cap_short = trim_cap[TRIM_W:0];
+
+  reg [TRIM_W-1:0] trim_hold_reg;
+
+  // clamp(trim_avg, A_t)
+  always @(posedge clk) begin
+    if (trim_avg_wide > trim_cap_short) begin
+      trim_hold_reg <= trim_cap[TRIM_W-1:0];
+    end else if (trim_avg_wide < -trim_cap_short) begin
+      trim_hold_reg <= -trim_cap[TRIM_W-1:0];
+    end else begin
+      trim_hold_reg <= trim_avg_reg;
+    end
+  end
+
+  // Running averages, from the values a phase-locked update commits
+  reg  [TRIM_W-1:0] trim_next_reg;
+  reg  [   FFW_W:0] ffw_avg_diff_reg;
+  reg  [  TRIM_W:0] trim_avg_diff_reg;
+  reg  [ FFW_W-1:0] ffw_avg_new_reg;
+  reg  [TRIM_W-1:0] trim_avg_new_reg;
+
+  wire [   FFW_W:0] ffw_avg_round = ffw_avg_diff_reg + AVG_HALF[FFW_W:0];
+  wire [  TRIM_W:0] trim_avg_round = trim_avg_diff_reg + AVG_HALF[TRIM_W:0];
+
+  always @(posedge clk) begin
+    trim_next_reg <= time_update ? trim_new_reg : trim_reg;
+    ffw_avg_diff_reg <= {ffw_new_reg[FFW_W-1], ffw_new_reg} - {ffw_avg_reg[FFW_W-1], ffw_avg_reg};
+    trim_avg_diff_reg <= {trim_next_reg[TRIM_W-1], trim_next_reg} -
+                         {trim_avg_reg[TRIM_W-1], trim_avg_reg};
+    ffw_avg_new_reg <= ffw_avg_reg +
+                       {{AVG_LOG2{ffw_avg_round[FFW_W]}}, ffw_avg_round[FFW_W-1:AVG_LOG2]};
+    trim_avg_new_reg <= trim_avg_reg +
+                        {{AVG_LOG2{trim_avg_round[TRIM_W]}}, trim_avg_round[TRIM_W-1:AVG_LOG2]};
+  end
+
   reg            slew_valid_reg;
   reg [    63:0] slew_add_reg;
   reg            align_valid_reg;
@@ -574,11 +689,15 @@ module mto_servo #(
       ref_ok_reg      <= 1'b0;
       phase_err_reg   <= {PH_W{1'b0}};
       residue_reg     <= 32'd0;
+      ffw_avg_reg     <= {FFW_W{1'b0}};
+      trim_avg_reg    <= {TRIM_W{1'b0}};
+      ph_gap_reg      <= {PH_GAP_W{1'b0}};
+      ofs_gap_reg     <= {OFS_GAP_W{1'b0}};
     end else begin
       slew_valid_reg  <= commit && time_update;
       align_valid_reg <= commit && align_update;
       trim_valid_reg  <= commit;
-      reseed_reg      <= commit && handover;
+      reseed_reg      <= commit && (handover || hold_leave);
 
       if (commit) begin
         ofs_last_reg  <= ofs_cur_reg;
@@ -588,6 +707,8 @@ module mto_servo #(
         locked_reg    <= locked_next;
         align_cnt_reg <= align_cnt_next;
         aligned_reg   <= aligned_next;
+        ph_gap_reg    <= ph_gap_new_reg;
+        ofs_gap_reg   <= ofs_gap_new_reg;
 
         // State and frequency loop
         if (go_free) begin
@@ -597,6 +718,8 @@ module mto_servo #(
           setpoint_reg <= {PH_W{1'b0}};
           time_int_reg <= 64'd0;
           trim_reg     <= {TRIM_W{1'b0}};
+          ffw_avg_reg  <= {FFW_W{1'b0}};
+          trim_avg_reg <= {TRIM_W{1'b0}};
         end else if (go_fll) begin
           state_reg <= ST_FLL;
         end else if (handover) begin
@@ -614,6 +737,22 @@ module mto_servo #(
           if (align_update) begin
             setpoint_reg <= setpoint_new_reg;
           end
+
+          // Averages follow the loop until lock, then run slowly
+          if (locked_next) begin
+            ffw_avg_reg  <= ffw_avg_new_reg;
+            trim_avg_reg <= trim_avg_new_reg;
+          end else begin
+            ffw_avg_reg  <= ffw_new_reg;
+            trim_avg_reg <= trim_next_reg;
+          end
+        end else if (hold_enter || hold_stay) begin
+          state_reg    <= ST_HOLD;
+          ffw_reg      <= ffw_new_reg;
+          trim_reg     <= trim_hold_reg;
+          time_int_reg <= {{(64 - TRIM_W) {trim_hold_reg[TRIM_W-1]}}, trim_hold_reg};
+        end else if (hold_leave) begin
+          state_reg <= ST_FLL;
         end
 
         // Alignment move

@@ -15,11 +15,41 @@ module mto_servo_chk #(
     input logic [39:0] m_ffw_data,
     input logic [ 2:0] sts_servo_state,
     input logic        sts_locked,
-    input logic        sts_aligned
+    input logic        sts_aligned,
+    input logic [39:0] sts_ffw,
+    input logic [31:0] cfg_ffw_dmax
 );
 
   localparam int UPDATE_LAT = 64;
+  localparam logic [2:0] ST_FREE = 3'd0;
+  localparam logic [2:0] ST_FLL = 3'd1;
   localparam logic [2:0] ST_PLL = 3'd2;
+  localparam logic [2:0] ST_HOLD = 3'd3;
+
+  // FFW step of the last edge, exactly
+  logic        [39:0] ffw_prev;
+  logic signed [40:0] ffw_step;
+  logic        [40:0] ffw_step_abs;
+
+  // State transitions of the last edge
+  logic        [ 2:0] state_prev;
+  logic               hold_now;
+  logic               hold_entry;
+  logic               hold_exit;
+  logic               handover;
+
+  always_ff @(posedge clk) begin
+    ffw_prev   <= sts_ffw;
+    state_prev <= sts_servo_state;
+  end
+
+  assign hold_now = sts_servo_state == ST_HOLD;
+  assign hold_entry = hold_now && state_prev != ST_HOLD;
+  assign hold_exit = sts_servo_state == ST_FLL && state_prev == ST_HOLD;
+  assign handover = sts_servo_state == ST_PLL && state_prev == ST_FLL;
+
+  assign ffw_step = $signed({sts_ffw[39], sts_ffw}) - $signed({ffw_prev[39], ffw_prev});
+  assign ffw_step_abs = ffw_step[40] ? -ffw_step : ffw_step;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -46,11 +76,23 @@ module mto_servo_chk #(
   a_align_with_update :
   assert property (align_valid |-> trim_valid);
   a_reseed_with_update :
-  assert property (exch_reseed |-> trim_valid && sts_servo_state == ST_PLL);
+  assert property (exch_reseed |-> trim_valid && (handover || hold_exit));
 
   // State codes and status
   a_state_legal :
-  assert property (sts_servo_state <= ST_PLL);
+  assert property (sts_servo_state <= ST_HOLD);
+
+  // Holdover is entered from PLL and left to FLL or FREE
+  a_hold_entry :
+  assert property (hold_entry |-> state_prev == ST_PLL);
+  a_hold_exit :
+  assert property (state_prev == ST_HOLD && !hold_now |-> hold_exit || sts_servo_state == ST_FREE);
+
+  // The loops stay still in holdover, and the FFW obeys FFW_DMAX
+  a_hold_quiet :
+  assert property (hold_now |-> !slew_valid && !align_valid);
+  a_hold_ffw_rate :
+  assert property (hold_now |-> ffw_step_abs <= {9'd0, $past(cfg_ffw_dmax)});
   a_locked_in_pll :
   assert property (sts_locked |-> sts_servo_state == ST_PLL);
   a_aligned_locked :
@@ -95,7 +137,9 @@ bind mto_servo mto_servo_chk #(
     .m_ffw_data     (m_ffw_data),
     .sts_servo_state(sts_servo_state),
     .sts_locked     (sts_locked),
-    .sts_aligned    (sts_aligned)
+    .sts_aligned    (sts_aligned),
+    .sts_ffw        (sts_ffw),
+    .cfg_ffw_dmax   (cfg_ffw_dmax)
 );
 
 bind mto_servo_mul mto_servo_mul_chk u_servo_mul_chk (

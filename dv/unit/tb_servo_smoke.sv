@@ -41,6 +41,7 @@ module tb_servo_smoke;
 
   logic [32*P-1:0] ph;
   logic [P-1:0] ph_ok;
+  logic [P-1:0] ph_sample;
   logic [32*P-1:0] fdet;
   logic [P-1:0] fdet_valid;
   logic [P-1:0] in_range;
@@ -102,7 +103,7 @@ module tb_servo_smoke;
       .epoch             (epoch),
       .ph                (ph),
       .ph_ok             (ph_ok),
-      .ph_sample         ({P{1'b0}}),
+      .ph_sample         (ph_sample),
       .fdet              (fdet),
       .fdet_valid        (fdet_valid),
       .in_range          (in_range),
@@ -219,6 +220,9 @@ module tb_servo_smoke;
   logic [31:0] m_phase_err;
   logic [31:0] m_residue;
   bit m_ref_ok;
+  wide_t m_ffw_avg;
+  wide_t m_trim_avg;
+  int m_ph_gap;
 
   // Expected commands of the pending update
   bit x_slew_v;
@@ -236,6 +240,7 @@ module tb_servo_smoke;
   logic [31:0] win_fdet;
   bit win_ofs_new;
   logic [63:0] win_ofs;
+  bit win_ph_sample;
 
   int handovers;
   int pll_updates;
@@ -243,10 +248,13 @@ module tb_servo_smoke;
   int lock_epochs;
   int aligned_epochs;
   int ffw_stalls;
+  int hold_entries;
+  int hold_exits;
+  int hold_updates;
 
   task automatic model_update();
     wide_t e, pf, kf, itry, raw, lim, afw, nffw, a, o, kt, ttry, at;
-    bit en, pll;
+    bit en, pll, lost, move;
     en = cfg_servo_en;
     x_slew_v = 0;
     x_align_v = 0;
@@ -256,6 +264,12 @@ module tb_servo_smoke;
     m_residue = s_res;
     if (win_ofs_new) m_olast = sx(win_ofs, 64);
     e = sx({32'd0, m_sp - s_ph}, 32);
+    move = 0;
+
+    // Reference judgement, with EXCH_TIMEOUT at zero
+    if (m_state != 2 || win_ph_sample) m_ph_gap = 0;
+    else if (m_ph_gap < 15) m_ph_gap++;
+    lost = !s_ref_ok || m_ph_gap >= 8;
 
     if (!en) begin
       m_state = 0;
@@ -264,6 +278,8 @@ module tb_servo_smoke;
       m_sp = 0;
       m_it = 0;
       m_trim = 0;
+      m_ffw_avg = 0;
+      m_trim_avg = 0;
     end else if (m_state == 0) begin
       m_state = 1;
     end else if (m_state == 1) begin
@@ -285,7 +301,17 @@ module tb_servo_smoke;
           m_ffw = m_ffw + clampw(lim - m_ffw, wide_t'(cfg_ffw_dmax));
         end
       end
-    end else if (m_state == 2 && s_ref_ok && s_ph_ok) begin
+    end else if (m_state == 2 && lost) begin
+      m_state = 3;
+      move = 1;
+      hold_entries++;
+    end else if (m_state == 3 && s_ref_ok && s_ph_ok) begin
+      m_state  = 1;
+      x_reseed = 1;
+      hold_exits++;
+    end else if (m_state == 3) begin
+      move = 1;
+    end else if (m_state == 2 && s_ph_ok) begin
       pll = 1;
       pll_updates++;
       pf   = gain(cfg_freq_kp, e);
@@ -318,6 +344,17 @@ module tb_servo_smoke;
       holds++;
     end
 
+    // Holdover move towards the averages
+    if (move) begin
+      hold_updates++;
+      afw = wide_t'(cfg_ffw_max > 32'h7FFF_FFFF ? 32'h7FFF_FFFF : cfg_ffw_max) <<< 8;
+      lim = clampw(m_ffw_avg, afw);
+      m_ffw = m_ffw + clampw(lim - m_ffw, wide_t'(cfg_ffw_dmax));
+      at = wide_t'(cfg_trim_max > 32'h7FFF_FFFF ? 32'h7FFF_FFFF : cfg_trim_max) <<< 8;
+      m_trim = clampw(m_trim_avg, at);
+      m_it = m_trim;
+    end
+
     // Lock and alignment status
     if (pll) begin
       wide_t ae, ao, ar;
@@ -345,6 +382,13 @@ module tb_servo_smoke;
         if (m_align_cnt >= cfg_lock_cnt) m_aligned = 1;
       end else begin
         m_align_cnt = 0;
+      end
+      if (m_locked) begin
+        m_ffw_avg  = m_ffw_avg + ((m_ffw - m_ffw_avg + 8) >>> 4);
+        m_trim_avg = m_trim_avg + ((m_trim - m_trim_avg + 8) >>> 4);
+      end else begin
+        m_ffw_avg  = m_ffw;
+        m_trim_avg = m_trim;
       end
     end else begin
       m_locked = 0;
@@ -428,6 +472,7 @@ module tb_servo_smoke;
     cfg_unalign_thr = 32'h0100_0000;
     ph = '0;
     ph_ok = '1;
+    ph_sample = '0;
     fdet = '0;
     fdet_valid = '0;
     in_range = '1;
@@ -452,6 +497,13 @@ module tb_servo_smoke;
     m_phase_err = 0;
     m_residue = 0;
     m_ref_ok = 0;
+    m_ffw_avg = 0;
+    m_trim_avg = 0;
+    m_ph_gap = 0;
+    win_ph_sample = 0;
+    hold_entries = 0;
+    hold_exits = 0;
+    hold_updates = 0;
     x_slew_v = 0;
     x_align_v = 0;
     x_reseed = 0;
@@ -528,6 +580,7 @@ module tb_servo_smoke;
       // ---------------- stimulus for this cycle
       fdet_valid = '0;
       ofs_valid  = 0;
+      ph_sample  = '0;
 
       // Scenario, changing the configuration only in epoch cycles
       if (pos == 0) begin
@@ -546,6 +599,11 @@ module tb_servo_smoke;
             link[REF] = 0;
           end
           32: link[REF] = 1;
+          35: begin
+            $display("tb_servo_smoke: reference phase invalid for two epochs");
+            ph_ok[REF] = 0;
+          end
+          37: ph_ok[REF] = 1;
           40: begin
             $display("tb_servo_smoke: FFW interface stalls");
             stall = 3 * EPOCH;
@@ -574,6 +632,7 @@ module tb_servo_smoke;
         plant_phase = plant_phase - ((plant_freq - ($signed(sts_ffw) >>> 8)) >>> 2) +
             longint'($urandom_range(0, 32'h00FF_FFFF)) - 64'sh0080_0000;
         ph[32*REF+:32] = 32'(plant_phase);
+        ph_sample[REF] = 1;
         ph[32*0+:32] = $urandom();
         tod_res = 32'($signed(tod_res) - $signed(res_moved)) + 32'($urandom_range(0, 32'hFFFF)) -
             32'h8000;
@@ -613,14 +672,16 @@ module tb_servo_smoke;
         win_ofs = ofs;
         win_ofs_new = 1;
       end
+      if (ph_sample[REF]) win_ph_sample = 1;
       if (cycle > 0 && pos == 0) begin
         s_ph = ph[32*REF+:32];
         s_ph_ok = ph_ok[REF];
         s_ref_ok = link[REF] && !stopped[REF] && in_range[REF];
         s_res = tod_res;
         model_update();
-        win_fdet_new = 0;
-        win_ofs_new  = 0;
+        win_fdet_new  = 0;
+        win_ofs_new   = 0;
+        win_ph_sample = 0;
       end
 
       cycle++;
@@ -632,7 +693,9 @@ module tb_servo_smoke;
     end
 
     check(mul_checks > 10000, $sformatf("%0d direct gain checks", mul_checks));
-    check(handovers == 1, $sformatf("%0d handovers", handovers));
+    check(handovers == 2, $sformatf("%0d handovers, one after holdover", handovers));
+    check(hold_entries == 1 && hold_exits == 1 && hold_updates == 2, $sformatf(
+          "holdover entries %0d, exits %0d, moves %0d", hold_entries, hold_exits, hold_updates));
     check(pll_updates > 20, $sformatf("%0d phase-locked updates", pll_updates));
     check(holds >= 2, $sformatf("%0d holds", holds));
     check(lock_epochs > 0, "never locked");
@@ -640,6 +703,7 @@ module tb_servo_smoke;
     $display("tb_servo_smoke: direct gain checks %0d", mul_checks);
     $display("tb_servo_smoke: handovers %0d, PLL updates %0d, holds %0d, locked %0d, aligned %0d",
              handovers, pll_updates, holds, lock_epochs, aligned_epochs);
+    $display("tb_servo_smoke: holdover entries %0d, exits %0d", hold_entries, hold_exits);
     $display("tb_servo_smoke: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_servo_smoke: failures");
     $finish;
