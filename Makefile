@@ -13,7 +13,7 @@ RUNFLAGS   := +verilator+rand+reset+2 +verilator+seed+1
 UNITS      := $(patsubst dv/unit/tb_%.sv,%,$(wildcard dv/unit/tb_*.sv))
 TOP_TESTS  := $(shell cat dv/tests/ci_tests.txt 2>/dev/null | grep -v '^\#' | awk '{print $$1}')
 
-.PHONY: all lint test elab unit top clean regs
+.PHONY: all lint test elab unit top clean regs synth mutants
 
 all: lint test elab
 
@@ -43,10 +43,21 @@ $(addprefix unit-,$(UNITS)): unit-%:
 	@$(BUILD)/unit_$*/sim $(RUNFLAGS) | tee $(BUILD)/unit_$*/run.log; \
 	  test $${PIPESTATUS[0]} -eq 0 && grep -q ' 0 failed' $(BUILD)/unit_$*/run.log
 
+# Edited one-step Syncs of tb_txts decoded by tshark, which must be installed
+.PHONY: pcap-check
+pcap-check:
+	@test -x $(BUILD)/unit_txts/sim && test -z "$$(find rtl dv -newer $(BUILD)/unit_txts/sim -name '*.*v' | head -1)" \
+	  || $(MAKE) --no-print-directory unit-txts
+	@mkdir -p $(BUILD)/pcap
+	@echo "pcap-check: capture"
+	@$(BUILD)/unit_txts/sim $(RUNFLAGS) +pcap=$(BUILD)/pcap/one_step.pcap > $(BUILD)/pcap/run.log 2>&1; \
+	  rc=$$?; grep 'tb_txts:' $(BUILD)/pcap/run.log; test $$rc -eq 0 && grep -q ' 0 failed' $(BUILD)/pcap/run.log
+	@python3 dv/pcap_check.py $(BUILD)/pcap/one_step.pcap $(BUILD)/pcap/one_step.exp --out $(BUILD)/pcap
+
 # Top-level closed-loop tests, one line each in dv/tests/ci_tests.txt: name params plusargs
 TOP_BUILDS := $(shell cat dv/tests/ci_tests.txt 2>/dev/null | grep -v '^\#' | awk '{print $$2}' | sort -u)
 
-$(BUILD)/top_%/sim: $(shell cat $(RTL_F) rtl/*/*.f rtl/*.f 2>/dev/null | grep '\.v$$') $(wildcard dv/tb/*.sv dv/model/*.sv dv/checkers/*.sv)
+$(BUILD)/top_%/sim: $(shell cat $(RTL_F) rtl/*/*.f rtl/*.f 2>/dev/null | grep '\.v$$') $(wildcard rtl/*.vh) $(wildcard dv/tb/*.sv dv/tb/*.svh dv/model/*.sv dv/model/*.svh dv/checkers/*.sv)
 	@mkdir -p $(BUILD)/top_$*
 	@echo "top build $*"
 	@$(VERILATOR) $(VFLAGS) --top-module tb_top -Mdir $(BUILD)/top_$* \
@@ -72,6 +83,22 @@ elab:
 	@mkdir -p $(BUILD)/elab
 	@TMPDIR=/tmp yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 	@bash syn/elab_check.sh $(BUILD)/elab/yosys.log
+
+# Mutation testing on copies under build/mutants
+mutants:
+	@python3 scripts/mutants.py run
+
+# Yosys synthesis for ASAP7 and OpenSTA timing, outside CI
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(BUILD)/synth
+	@echo "synth: ORFS synthesis, log in $(BUILD)/synth/orfs.log"
+	@TMPDIR=/tmp TERM=xterm $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  WORK_HOME=$(abspath $(BUILD))/synth synth > $(BUILD)/synth/orfs.log 2>&1 \
+	  || { tail -30 $(BUILD)/synth/orfs.log; exit 1; }
+	@echo "synth: OpenSTA, log in $(BUILD)/synth/sta.log"
+	@SYNTH_DIR=$(BUILD)/synth sta -no_splash -exit syn/sta.tcl 2>&1 | tee $(BUILD)/synth/sta.log; \
+	  test $${PIPESTATUS[0]} -eq 0
 
 # Generated register files
 regs:

@@ -1,0 +1,43 @@
+#!/usr/bin/env bash
+# Run every unit and top-level CI test, in parallel
+set -u
+cd "$(dirname "$0")/.."
+jobs=${TEST_JOBS:-$(( $(nproc) / 2 > 0 ? $(nproc) / 2 : 1 ))}
+mkdir -p build
+known=$(grep -v '^#' dv/tests/known_fail.txt 2>/dev/null | awk '{print $1}')
+
+# Collect the targets
+targets=()
+for tb in dv/unit/tb_*.sv; do
+  name=$(basename "$tb" .sv); targets+=("unit-${name#tb_}")
+done
+while read -r name _; do
+  [ -n "$name" ] && targets+=("top-$name")
+done < <(grep -v '^#' dv/tests/ci_tests.txt 2>/dev/null)
+echo "test: ${#targets[@]} targets, $jobs at a time"
+
+# Build the shared top-level models first so parallel runs do not race
+grep -v '^#' dv/tests/ci_tests.txt 2>/dev/null | awk '{print $2}' | sort -u | xargs -P "$jobs" -I{} bash -c \
+  'echo "test: building top config {}"; make -s build/top_{}/sim > build/top_{}.make.log 2>&1 || echo "test: build of {} failed"'
+
+# Run each target, keeping its log
+printf '%s\n' "${targets[@]}" | xargs -P "$jobs" -I{} bash -c \
+  'if make -s {} > build/{}.out 2>&1; then echo "PASS {}"; else echo "FAIL {}"; fi' > build/test_results.txt
+
+pass=0; fail=0; kfail=0
+while read -r verdict target; do
+  name=${target#*-}
+  if [ "$verdict" = PASS ]; then
+    pass=$((pass + 1)); echo "test: $target passed"
+    if echo "$known" | grep -qx "$name"; then echo "test: $target is listed as a known failure but passed"; fi
+  elif echo "$known" | grep -qx "$name"; then
+    kfail=$((kfail + 1)); echo "test: $target failed (known issue, see dv/tests/known_fail.txt)"
+    tail -5 "build/$target.out" | sed 's/^/  | /'
+  else
+    fail=$((fail + 1)); echo "test: $target FAILED"
+    tail -20 "build/$target.out" | sed 's/^/  | /'
+  fi
+done < <(sort -k2 build/test_results.txt)
+echo "test: $kfail known failures"
+echo "$pass passed, $fail failed"
+[ "$fail" -eq 0 ] && [ $((pass + kfail)) -gt 0 ]
