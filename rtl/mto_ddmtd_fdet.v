@@ -27,34 +27,82 @@ module mto_ddmtd_fdet #(
   localparam [LOG2N+6:0] MOD2 = {6'd0, {LOG2N{1'b1}}, 1'b0};
   localparam signed [31:0] RANGE_LO = -(3 << (38 - LOG2N));
   localparam signed [31:0] RANGE_HI = 1 << (40 - LOG2N);
+  localparam HOLD_W = 8;
+  localparam [HOLD_W-1:0] HOLD_CYCLES = 8'd128;
+  localparam [1:0] FRESH_DONE = 2'd2;
 
   // Count RX cycles over 2^(N+4) core cycles to tell on which side of the
   // helper the port runs
-  reg  [ACC_W-1:0] acc_reg;
-  reg              dirty_reg;
-  reg              side_ok_reg;
-  reg              side_fwd_reg;
+  reg  [ ACC_W-1:0] acc_reg;
+  reg               dirty_reg;
+  reg               side_ok_reg;
+  reg               side_fwd_reg;
+  reg               verdict_reg;
+  reg               verdict_dirty_reg;
+  reg  [HOLD_W-1:0] hold_reg;
 
-  wire [  ACC_W:0] acc_sum = {1'b0, acc_reg} + {{ACC_W - 2{1'b0}}, rx_inc};
-  wire [ACC_W-1:0] acc_new = acc_sum[ACC_W] ? ACC_MAX : acc_sum[ACC_W-1:0];
+  wire [   ACC_W:0] acc_sum = {1'b0, acc_reg} + {{ACC_W - 2{1'b0}}, rx_inc};
+  wire [ ACC_W-1:0] acc_new = acc_sum[ACC_W] ? ACC_MAX : acc_sum[ACC_W-1:0];
 
   always @(posedge clk) begin
     if (rst) begin
-      acc_reg      <= {ACC_W{1'b0}};
-      dirty_reg    <= 1'b0;
-      side_ok_reg  <= 1'b0;
-      side_fwd_reg <= 1'b1;
+      acc_reg   <= {ACC_W{1'b0}};
+      dirty_reg <= 1'b0;
     end else if (window_end) begin
-      acc_reg      <= {ACC_W{1'b0}};
-      dirty_reg    <= stopped;
-      side_ok_reg  <= !dirty_reg && !stopped;
-      side_fwd_reg <= acc_new > FWD_MIN;
+      acc_reg   <= {ACC_W{1'b0}};
+      dirty_reg <= stopped;
     end else begin
       acc_reg <= acc_new;
       if (stopped) begin
-        dirty_reg   <= 1'b1;
-        side_ok_reg <= 1'b0;
+        dirty_reg <= 1'b1;
       end
+    end
+  end
+
+  // Hold each verdict until a stop that began in its window would show.
+  // A window cut by a stop leaves the side as it was.
+  always @(posedge clk) begin
+    if (rst) begin
+      side_ok_reg       <= 1'b0;
+      side_fwd_reg      <= 1'b1;
+      verdict_reg       <= 1'b1;
+      verdict_dirty_reg <= 1'b0;
+      hold_reg          <= {HOLD_W{1'b0}};
+    end else begin
+      if (window_end) begin
+        verdict_reg       <= acc_new > FWD_MIN;
+        verdict_dirty_reg <= dirty_reg || stopped;
+        hold_reg          <= HOLD_CYCLES;
+      end else if (hold_reg != {HOLD_W{1'b0}}) begin
+        hold_reg <= hold_reg - 1'b1;
+        if (stopped) begin
+          verdict_dirty_reg <= 1'b1;
+        end
+      end
+
+      if (stopped) begin
+        side_ok_reg <= 1'b0;
+      end else if (hold_reg == {{(HOLD_W - 1) {1'b0}}, 1'b1}) begin
+        side_ok_reg <= !verdict_dirty_reg;
+        if (!verdict_dirty_reg) begin
+          side_fwd_reg <= verdict_reg;
+        end
+      end
+    end
+  end
+
+  // Skip the two samples after a stop. The first one's period spans the stop
+  // and the second may start at an edge made by the clock starting again.
+  reg  [1:0] fresh_reg;
+  wire       fresh = (fresh_reg == FRESH_DONE);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      fresh_reg <= FRESH_DONE;
+    end else if (stopped) begin
+      fresh_reg <= 2'd0;
+    end else if (s_valid && !fresh) begin
+      fresh_reg <= fresh_reg + 2'd1;
     end
   end
 
@@ -87,7 +135,7 @@ module mto_ddmtd_fdet #(
     end else begin
       done_reg <= 1'b0;
       if (!busy_reg) begin
-        if (s_valid && s_period_ok && |s_period) begin
+        if (s_valid && s_period_ok && |s_period && fresh && !stopped) begin
           busy_reg <= 1'b1;
           step_reg <= DIV_W[STEP_W-1:0];
         end

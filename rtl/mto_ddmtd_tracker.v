@@ -99,6 +99,10 @@ module mto_ddmtd_tracker #(
   wire [47:0] res_alpha = {{2{res_reg[47]}}, res_reg[47:2]};
   wire [39:0] res_beta = {{(LOG2N - 4) {res_reg[47]}}, res_reg[47:LOG2N+4]};
 
+  // Restart after a stop, and after a helper reset, which the first sample
+  // then shows by having no beat period
+  wire        restart = stopped || (s_valid && !s_period_ok);
+
   // Seed the rate from the detector (rate = -d)
   reg         seed_ok_reg;
   reg  [39:0] seed_reg;
@@ -108,7 +112,7 @@ module mto_ddmtd_tracker #(
     if (rst) begin
       seed_ok_reg <= 1'b0;
       seed_reg    <= 40'd0;
-    end else if (stopped) begin
+    end else if (restart) begin
       seed_ok_reg <= 1'b0;
     end else if (fdet_valid) begin
       seed_ok_reg <= 1'b1;
@@ -149,7 +153,7 @@ module mto_ddmtd_tracker #(
     acq_next    = acq_reg;
     good_next   = good_reg;
     seeded_next = seeded_reg;
-    if (stopped || gap_over) begin
+    if (restart || gap_over) begin
       acq_next    = 1'b1;
       good_next   = 2'd0;
       seeded_next = 1'b0;

@@ -47,6 +47,12 @@ module mto_rxts_chk (
   assert property (@(posedge rx_clk) disable iff (rx_rst)
       (item_valid_reg && !sfd_s_flush) |-> sfd_s_ready);
 
+  // Frames are numbered only outside a flush of either crossing
+  a_item_outside_flush :
+  assert property (@(posedge rx_clk) disable iff (rx_rst) item_valid_reg |-> $past(
+      !sfd_s_flush && !res_s_flush
+  ));
+
   a_res_no_overflow :
   assert property (@(posedge rx_clk) disable iff (rx_rst)
       (res_in_valid_reg && !res_s_flush) |-> res_s_ready);

@@ -601,7 +601,8 @@ module tb_ddmtd;
       stop_seen_cyc = cyc;
     end
     for (int l = 0; l < LANES; l++) begin
-      if (stopped_l[l] && cyc > 1000 && (l != 3 || cyc < STOP_CYC || cyc > RUN_CYC + 10))
+      if (stopped_l[l] && cyc > 1000 && (l != 3 || cyc < STOP_CYC || cyc > RUN_CYC + 10) &&
+          !(l == 3 && stop_expected))
         false_stop++;
     end
     for (int l = 0; l < LANES; l++) begin
@@ -621,6 +622,17 @@ module tb_ddmtd;
           if (fabs(e) > lane_max[l]) lane_max[l] = fabs(e);
           ph_n[grp]++;
           if (fabs(e) > ph_max[grp]) ph_max[grp] = fabs(e);
+        end
+      end
+      // Detector values after the long stop
+      if (fdet_valid_l[l] && l == 3 && restart_watch) begin
+        e = fabs(real'($signed(fdet_l[l])) / 1099511627776.0 - lane_d[l]) *
+            real'(longint'(1) << lane_n[l]);
+        restart_fd_n++;
+        if (e > 1.0 / 16.0) begin
+          restart_fd_bad++;
+          $display("[%0d] lane %0d: fdet %0.1f ppm after the restart", cyc, l, real'($signed
+                   (fdet_l[l])) / 1099511.627776);
         end
       end
       // Frequency detector
@@ -674,6 +686,17 @@ module tb_ddmtd;
             ts_bad[0]++;
             $display("[%0d] lane %0d: tag %0d/%0d gen %0h/%0h cycle %0d/%0d", cyc, l, mts_tag[l],
                      it_tag[l][r], mts_gen[l], gen_of(m_out), cyc, exp_cyc);
+          end else if (l == 3 && restart_watch && it_m[l][r] >= restart_cyc) begin
+            if (mts_coarse[l]) begin
+              restart_coarse++;
+            end else begin
+              restart_n++;
+              if (fabs(err_ps) > 200.0) begin
+                restart_bad++;
+                $display("[%0d] lane %0d: timestamp error %0.1f ps after the restart", cyc, l,
+                         err_ps);
+              end
+            end
           end else if (it_m[l][r] >= settle_from[l] && expect_in_range(l)) begin
             int grp;
             grp = (l >= L16) ? 3 : (l >= P10) ? 2 : (it_m[l][r] < A_END) ? 0 : 1;
@@ -695,6 +718,16 @@ module tb_ddmtd;
     end
   endtask
 
+  // Long stop and restart
+  bit     stop_expected = 1'b0;
+  bit     restart_watch = 1'b0;
+  longint restart_cyc;
+  longint restart_n;
+  longint restart_bad;
+  longint restart_coarse;
+  longint restart_fd_n;
+  longint restart_fd_bad;
+
   // Stop detection
   longint stop_edge_fs;
   longint stop_seen_cyc;
@@ -702,9 +735,9 @@ module tb_ddmtd;
 
   longint false_stop;
   longint carries;
-  real    lane_sum2     [LANES];
-  real    lane_max      [LANES];
-  longint lane_cnt      [LANES];
+  real    lane_sum2            [LANES];
+  real    lane_max             [LANES];
+  longint lane_cnt             [LANES];
 
   // Watchdog
   initial begin
@@ -767,6 +800,59 @@ module tb_ddmtd;
              ph_max[grp], ph_n[grp]);
     check(ph_n[grp] > 1000 && ph_max[grp] < PH_MAX_PS && rms < PH_RMS_PS, $sformatf(
           "%s: phase error below %0.1f ps and %0.1f ps rms", what, PH_MAX_PS, PH_RMS_PS));
+  endtask
+
+  // Stop a locked N=10 port with frames for 4 us, as a link that drops.
+  // Merged timestamps must stay coarse until the port has acquired again.
+  task automatic long_stop();
+    longint limit;
+    $display("[%0d] long stop: waiting for the phase of lane 3", cyc);
+    set_lane(3, 20.0e-6);
+    limit = cyc + 60_000;
+    while (!ph_ok_l[3] && cyc < limit) @(posedge clk);
+    wait_cycle(cyc + 3000);
+    check(ph_ok_l[3], "lane 3 has its phase before the long stop");
+
+    // Stop the clock with frames running
+    lane_frames[3] = 1'b1;
+    wait_cycle(cyc + 2000);
+    stop_expected = 1'b1;
+    lane_run[3]   = 1'b0;
+    $display("[%0d] long stop: RX clock of lane 3 stopped", cyc);
+    wait_cycle(cyc + 1562);
+    check(stopped_l[3] && !ph_ok_l[3], "long stop flagged and the phase dropped");
+
+    // Restart and watch every merged timestamp until the phase is back
+    restart_n      = 0;
+    restart_bad    = 0;
+    restart_coarse = 0;
+    restart_fd_n   = 0;
+    restart_fd_bad = 0;
+    restart_cyc    = cyc;
+    restart_watch  = 1'b1;
+    lane_run[3]    = 1'b1;
+    $display("[%0d] long stop: RX clock of lane 3 restarted", cyc);
+    wait_cycle(cyc + 200);
+    stop_expected = 1'b0;
+    limit = cyc + 80_000;
+    while (!ph_ok_l[3] && cyc < limit) @(posedge clk);
+    $display("[%0d] long stop: phase back %0d cycles after the restart", cyc, cyc - restart_cyc);
+    check(ph_ok_l[3], "lane 3 regains its phase after the long stop");
+    wait_cycle(cyc + 20_000);
+    lane_frames[3] = 1'b0;
+    wait_cycle(cyc + 100);
+    restart_watch = 1'b0;
+    $display("[%0d] long stop: %0d coarse and %0d fine timestamps after the restart", cyc,
+             restart_coarse, restart_n);
+    check(
+        restart_fd_n > 0 && restart_fd_bad == 0, $sformatf(
+        "fdet within 2^-N / 16 after the restart (%0d of %0d beyond)", restart_fd_bad, restart_fd_n
+        ));
+    check(restart_coarse > 0 && restart_n > 20 && restart_bad == 0, $sformatf(
+          "no fine merged timestamp beyond 200 ps after the restart (%0d of %0d)",
+          restart_bad,
+          restart_n
+          ));
   endtask
 
   // Test sequence
@@ -929,8 +1015,9 @@ module tb_ddmtd;
 
     // End the short subset here, before the N=14 and N=16 results
     if ($test$plusargs("short")) begin
-      check(false_stop == 0, $sformatf("no running port flagged as stopped (%0d cycles)",
-                                       false_stop));
+      long_stop();
+      check(false_stop == 0, $sformatf("no running port flagged as stopped (%0d cycles)", false_stop
+            ));
       check(gray_errors == 0, $sformatf(
             "gray_rise and gray_fall follow the core cycle (%0d mismatches)", gray_errors));
       check(ts_bad[0] == 0, $sformatf(
@@ -949,6 +1036,7 @@ module tb_ddmtd;
     @(posedge hclk10) hrst10 <= 1'b0;
     wait_cycle(END14 - 100);
     check(ph_ok_l[3] && in_range_l[3], "restarted port regains its phase");
+    long_stop();
 
     // N=14 tracking and timestamps
     lost = 0;
@@ -979,8 +1067,7 @@ module tb_ddmtd;
     for (int l = L16; l < LANES; l++) lane_frames[l] = 1'b0;
     wait_cycle(MAX_CYC);
     report_ts(3, "N=16 ports");
-    check(carries > 20, $sformatf("merged timestamps carried into the seconds %0d times", carries
-          ));
+    check(carries > 20, $sformatf("merged timestamps carried into the seconds %0d times", carries));
     check(false_stop == 0, $sformatf("no running port flagged as stopped (%0d cycles)", false_stop
           ));
     check(gray_errors == 0, $sformatf(

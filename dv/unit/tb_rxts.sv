@@ -329,6 +329,8 @@ module tb_rxts;
 
   item_t items[$];
   bit sof_pending = 1'b0;
+  bit sof_check = 1'b0;
+  int sof_in_flush = 0;
 
   // RX side: drive words, note the receiving edge of each SOF word
   always @(posedge rx_clk) begin : rx_side
@@ -347,6 +349,17 @@ module tb_rxts;
             "m_rx %h expected %h", {m_rx_ctrl, m_rx_data}, exp_word));
     end
 
+    // The SOF seen by the previous edge is dropped while a crossing is in flush
+    if (sof_check) begin
+      sof_check = 1'b0;
+      if (dut.sfd_s_flush || dut.res_s_flush) begin
+        void'(items.pop_back());
+        void'(sof_ids.pop_back());
+        rx_frame_cnt--;
+        sof_in_flush++;
+      end
+    end
+
     // This edge receives the SOF word driven in the previous cycle
     if (sof_pending) begin
       sof_pending = 1'b0;
@@ -362,6 +375,7 @@ module tb_rxts;
       items.push_back(it);
       sof_ids.push_back(next_sof);
       next_sof++;
+      sof_check = 1'b1;
     end
 
     rx_cyc++;
@@ -722,6 +736,43 @@ module tb_rxts;
       drain_host();
       check_counters("RX reset");
     end
+
+    // RX reset 3 cycles into a Sync with frames right behind it, as from a
+    // master that keeps sending. A frame that starts in the flush has no item
+    // and must not leave an orphan.
+    for (int gap = 0; gap < 12; gap += 2) begin
+      frame_t fr;
+      $display("[%0d] RX reset in a Sync, next frame %0d words after the release", cyc, gap);
+      first = frames.size();
+      fr = random_frame();
+      fr.kind = K_EVENT;
+      fr.msg_type = `MTO_MSG_SYNC;
+      add_frame(fr, 0);
+      while (next_sof != first + 1) step();
+      repeat (3) step();
+      frames[first].lost = 1'b1;
+      for (int k = rec_ids.size() - 1; k >= 0; k--) if (rec_ids[k] == first) rec_ids.delete(k);
+      rx_rst_drive = 1'b1;
+      lanes.delete();
+      repeat (5) step();
+      items.delete();
+      step();
+      rx_rst_drive = 1'b0;
+      rx_frame_cnt = 0;
+      first = frames.size();
+      add_idles(8 * gap);
+      repeat (4) begin
+        fr = random_frame();
+        if (!(fr.kind inside {K_EVENT, K_GENERAL})) fr.kind = K_EVENT;
+        add_frame(fr, 0);
+      end
+      add_traffic(20, 4);
+      count_statuses(first);
+      run_until_idle();
+      drain_host();
+      check_counters("RX reset in a Sync");
+    end
+    check(sof_in_flush > 0, "no frame started while a crossing was in flush");
 
     // Core reset in the middle of a long frame: its result is an orphan
     $display("[%0d] core reset mid-frame", cyc);
