@@ -11,9 +11,10 @@ VFLAGS     := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 RUNFLAGS   := +verilator+rand+reset+2 +verilator+seed+1
 
 UNITS      := $(patsubst dv/unit/tb_%.sv,%,$(wildcard dv/unit/tb_*.sv))
-TOP_TESTS  := $(shell cat dv/tests/ci_tests.txt 2>/dev/null | grep -v '^\#' | awk '{print $$1}')
+TOP_TESTS  := $(shell cat dv/tests/ci_tests.txt dv/tests/long_tests.txt 2>/dev/null | grep -v '^\#' | awk '{print $$1}')
+LONG_TESTS := $(shell cat dv/tests/long_tests.txt 2>/dev/null | grep -v '^\#' | awk '{print $$1}')
 
-.PHONY: all lint test elab unit top clean regs synth mutants
+.PHONY: all lint test elab unit top long clean regs synth mutants
 
 all: lint test elab
 
@@ -66,7 +67,7 @@ $(BUILD)/top_%/sim: $(shell cat $(RTL_F) rtl/*/*.f rtl/*.f 2>/dev/null | grep '\
 	  || { tail -30 $(BUILD)/top_$*.log; exit 1; }
 
 $(addprefix top-,$(TOP_TESTS)): top-%:
-	@line=$$(grep "^$* " dv/tests/ci_tests.txt); cfg=$$(echo $$line | awk '{print $$2}'); \
+	@line=$$(grep -h "^$* " dv/tests/ci_tests.txt dv/tests/long_tests.txt | head -1); cfg=$$(echo $$line | awk '{print $$2}'); \
 	  args=$$(echo $$line | cut -d' ' -f3-); \
 	  $(MAKE) -s $(BUILD)/top_$$cfg/sim && \
 	  echo "top-$*: run $$args" && \
@@ -74,6 +75,9 @@ $(addprefix top-,$(TOP_TESTS)): top-%:
 	  test $${PIPESTATUS[0]} -eq 0 && grep -q ' 0 failed' $(BUILD)/top-$*.log
 
 top: $(addprefix top-,$(TOP_TESTS))
+
+# Parameter-range and resolution runs, outside CI
+long: $(addprefix top-,$(LONG_TESTS))
 
 test:
 	@bash dv/run_tests.sh
