@@ -100,15 +100,15 @@ signed. ``clamp(x, a)`` limits x to -a to +a.
 Clocks and resets
 -----------------
 
-========  ==========================  ====================================
-Clock     Reset (synchronous, high)   Logic
-========  ==========================  ====================================
-clk       ``rst``                     TOD, servo, exchange, registers, TX
-                                      paths, core side of every RX path
-rx_clk[p] ``rx_rst[p]``               RX pass-through, parser, SFD capture,
-                                      FCS check of port p
-hclk      ``hrst``                    DDMTD samplers, deglitchers, tags
-========  ==========================  ====================================
+===========  ==========================  ====================================
+Clock        Reset (synchronous, high)   Logic
+===========  ==========================  ====================================
+clk          ``rst``                     TOD, servo, exchange, registers, TX
+                                         paths, core side of every RX path
+rx_clk[p]    ``rx_rst[p]``               RX pass-through, parser, SFD capture,
+                                         FCS check of port p
+hclk         ``hrst``                    DDMTD samplers, deglitchers, tags
+===========  ==========================  ====================================
 
 Each reset is already synchronized to its clock by the integrator. A reset of
 one domain alone behaves as follows.
@@ -148,12 +148,19 @@ given with their defaults.
 ``mto_sync_bit #(STAGES = 2, RESET_VALUE = 0)``: ``clk``, ``rst``, ``d``,
 ``q``. Two (or more) flops into ``clk``.
 
-``mto_sync_word #(WIDTH = 32)``: toggle handshake for slow words.
+``mto_sync_word #(WIDTH = 32)``: four-phase handshake for slow words.
 ``s_clk``, ``s_rst``, ``s_valid``, ``s_ready``, ``s_data[WIDTH-1:0]``,
 ``m_clk``, ``m_rst``, ``m_valid``, ``m_data[WIDTH-1:0]``. A word is taken
 when ``s_valid`` and ``s_ready`` are both high. ``m_valid`` is a one-cycle
 pulse with ``m_data``, which holds until the next pulse. ``s_ready`` stays
-low until the previous word has been acknowledged.
+low until the previous word has been acknowledged and the acknowledge has
+returned to zero, so a word takes about twelve cycles of the slower clock.
+
+A return-to-zero request is used instead of a toggle because it stays
+consistent when only one side is reset. A word in flight across a reset of
+either side is lost, never delivered twice. ``s_ready`` stays low for seven
+``s_clk`` cycles after ``s_rst``, and ``m_rst`` must be held for at least
+three ``m_clk`` cycles.
 
 ``mto_async_fifo #(WIDTH = 32, DEPTH_LOG2 = 3)``: Gray-pointer FIFO with a
 reset handshake. ``s_clk``, ``s_rst``, ``s_valid``, ``s_ready``,
@@ -166,28 +173,86 @@ side accepts nothing (``s_ready`` low, ``m_valid`` low). A flush pulse from
 the other side's reset is visible as ``m_flush`` or ``s_flush``, so a unit
 can drop its own state that depends on the FIFO contents.
 
+The handshake works as follows. A reset raises the side's request level and
+zeroes its pointer in the same cycle. The other side, on seeing the request,
+enters its flush, zeroes its own pointer and raises an acknowledge four
+cycles later. The requesting side drops its request when it sees the
+acknowledge. Each side stays in flush while it has a request, sees the other
+side's request or is still acknowledging, and for seven cycles after that.
+Request and acknowledge levels cross through two flops and the Gray pointers
+through three, so a side always sees the other's request before the pointer
+jump that came with it. Words written on the write side between a read-side
+reset and the moment the write side sees it are lost with the rest.
+
+``m_valid`` rises three or four read clock edges after the write clock edge
+that wrote the word. ``DEPTH_LOG2`` must be at least 2, and the two clocks
+must be within a factor of 1.5 of each other (every crossing in this design
+is between clocks of about 390 MHz). Both resets must be held for at least
+three cycles.
+
 ``mto_sync_fifo #(WIDTH = 32, DEPTH = 16)``: ``clk``, ``rst``, ``s_valid``,
 ``s_ready``, ``s_data``, ``m_valid``, ``m_ready``, ``m_data``,
 ``level[$clog2(DEPTH):0]``. First-word-fall-through, push and pop in one
 cycle allowed when not empty. Storage is ``mto_ram_1r1w``.
 
+The head entry is held in a register and the next one in a stage that is
+either the RAM read register or a bypass register, and entries only wait in
+the RAM while both are full. A push into an empty FIFO is therefore at
+``m_valid`` in the next cycle, and pops can follow each other in every cycle.
+``s_ready`` is low when ``level`` equals ``DEPTH``, even if a pop happens in
+the same cycle. ``DEPTH`` must be at least 2.
+
 ``mto_ram_1r1w #(WIDTH = 32, DEPTH = 16)``: ``clk``, ``wr_en``,
 ``wr_addr``, ``wr_data``, ``rd_en``, ``rd_addr``, ``rd_data``. Read data is
-registered (one cycle after ``rd_en``). Arrays up to 4,096 bits are flops.
-Larger ones are built from ASAP7 ``fakeregfile_64x64`` macros, as many side
-by side as ``WIDTH`` needs and stacked for ``DEPTH``. A read and a write of
-one address in one cycle return the old data.
+registered (one cycle after ``rd_en``) and holds until the next read. Arrays
+up to 4,096 bits are flops. Larger ones are built from ASAP7
+``fakeregfile_64x64`` macros, as many side by side as ``WIDTH`` needs and
+stacked for ``DEPTH``. A read and a write of one address in one cycle return
+the old data. The macro's write mask is tied to all ones, and its read data
+is expected to hold while ``ren_in`` is low, as the simulation model in
+``dv/models`` does.
 
 ``mto_rec_fifo #(WIDTH = 123, DEPTH = 16)``: the record FIFO with its
 conservation counters. ``clk``, ``rst``, ``s_valid``, ``s_data``, ``pop``,
 ``m_data``, ``level[6:0]``, ``seen_inc``, ``drop_inc``, ``read_inc``. A
 push into a full FIFO is dropped (even with a pop in the same cycle).
 ``pop`` on an empty FIFO does nothing. ``m_data`` is the head entry (zero
-when empty). The three pulses feed the saturating counters.
+when empty). The three pulses feed the saturating counters. They are high in
+the cycle of the push or pop they count, and ``level`` changes at the
+following edge, so the counters and ``level`` always agree. ``DEPTH`` is at
+most 64.
 
 ``mto_crc64``: CRC-32 (IEEE 802.3, reflected, polynomial 0x04C11DB7) over
 one 64-bit word per cycle with a partial last word. The parser uses it for the
 FCS check, and the one-step editor uses it to recompute the FCS.
+
+==============  ===  =====  ================================================
+Signal          Dir  Width  Meaning
+==============  ===  =====  ================================================
+``clk``         in   1
+``rst``         in   1
+``s_valid``     in   1      Word of a frame
+``s_first``     in   1      First word of the frame
+``s_lane4``     in   1      With ``s_first``: the frame starts on lane 4,
+                            lanes 0 to 3 are ignored
+``s_last``      in   1      Last word of the frame
+``s_bytes``     in   4      With ``s_last``: lanes 0 to ``s_bytes`` - 1
+                            belong to the frame (0 to 8)
+``s_data``      in   64     Octets in lane order
+``m_valid``     out  1      Pulse two cycles after ``s_last``
+``m_crc``       out  32     CRC-32 of the frame, first FCS octet in bits
+                            7:0; holds until the next ``m_valid``
+==============  ===  =====  ================================================
+
+A frame of one word has ``s_first`` and ``s_last`` together. A new frame can
+start in the cycle after ``s_last``. To compute an FCS you feed the frame
+without it and append ``m_crc``. To check one you feed the frame with its FCS
+and compare ``m_crc`` with the residue 0x2144DF1C. Whole words go through a
+64-bit XOR network in one cycle. The last word is split: its first four
+octets are processed with the whole words, and the remaining zero to three
+octets in the following cycle. A frame starting on lane 4 is handled as four
+zero octets ahead of the data, from the start value 0x9226F562, which those
+octets turn into all ones.
 
 Parser (``mto_ptp_parser``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -198,22 +263,27 @@ or ``clk``), takes one MII word every cycle and never stalls.
 ===================  ===  =====  ==========================================
 Signal               Dir  Width  Meaning
 ===================  ===  =====  ==========================================
+``clk``              in   1      ``rx_clk`` or ``clk``
+``rst``              in   1      Reset of that clock
 ``s_data``           in   64     MII data
 ``s_ctrl``           in   8      MII control
 ``m_sof``            out  1      Pulse one cycle after the SOF word was at
                                  ``s_data``
 ``m_sof_lane``       out  3      SOF lane (0 or 4) with ``m_sof``
 ``m_eof``            out  1      Pulse: frame ended and ``m_*`` below are
-                                 valid, at most 4 cycles after the word
-                                 holding the terminate or error character
+                                 valid, 4 cycles after the word holding the
+                                 character that ended the frame
 ``m_status``         out  3      ``MTO_PST_*`` code
 ``m_ptp``            out  1      PTPv2 message with its whole header and
                                  body present
-``m_event``          out  1      messageType below 4
+``m_event``          out  1      ``m_ptp`` and messageType below 4
 ``m_msg``            out  350    Parse result bundle (``MTO_PR_*``)
-``m_fcs_ok``         out  1      FCS correct
+``m_fcs_ok``         out  1      Frame ended by a terminate and FCS correct
 ``m_hdr_off``        out  11     Byte offset of the PTP header from the
                                  first destination address octet
+``m_one_step``       out  1      Pulse: one-step Sync candidate, 4 cycles
+                                 after the word holding header octet 15
+``m_one_step_off``   out  11     Header offset with ``m_one_step``
 ===================  ===  =====  ==========================================
 
 A frame is PTP when its EtherType, after zero to two VLAN tags (0x8100 or
@@ -237,24 +307,181 @@ Code  Name          Condition (first that applies)
 
 Only frames with status OK produce records or reach the exchange.
 
+Frames
+^^^^^^
+
+A start character on lane 0 or 4 opens a frame. The preamble and SFD octets
+are not checked, but a control character among them cancels the start, and
+such a start produces neither ``m_sof`` nor ``m_eof``. Every ``m_sof`` is
+followed by exactly one ``m_eof``, and the ``m_eof`` of one frame can come
+after the ``m_sof`` of the next.
+
+A frame ends at the first control character after its SOF lane. A terminate
+ends it normally. Any other control character (error, idle, or the start of
+the next frame) ends it with status ABORT, and the octets after it up to the
+next start are ignored. The FCS check applies only to frames ended by a
+terminate, so an aborted frame reports ABORT, never BAD_FCS, and its
+``m_fcs_ok`` is low. A terminate on lanes 0 to 3 followed by a start on
+lane 4 of the same word is accepted, although the minimum gap does not allow
+it.
+
+``m_eof`` comes exactly 4 cycles after the word holding the character that
+ended the frame. ``m_status``, ``m_ptp``, ``m_event``, ``m_fcs_ok`` and
+``m_hdr_off`` hold until the next ``m_eof``. ``m_msg`` is valid in the
+``m_eof`` cycle only, because the next frame's fields can overwrite it from
+the following cycle.
+
+Classification and length
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The header offset ``m_hdr_off`` is 14 plus 4 per VLAN tag for an EtherType
+of 0x88F7. IPv4 adds 4 x IHL + 8 and IPv6 adds 48. The IPv4 header checksum,
+the UDP length and checksum, transportSpecific and minorVersionPTP are not
+checked, and a third VLAN tag makes the frame NOT_PTP.
+
+The payload is the frame without its 4-octet FCS, padding included. Every
+octet that decides the class, up to versionPTP at header offset 1, must lie
+in the payload, otherwise the frame is NOT_PTP. A PTP frame is MALFORMED when
+the payload ends before the header offset plus the length its messageType
+needs, or when messageLength is below that length:
+
+===============================================  ======
+messageType                                      Octets
+===============================================  ======
+Sync, Delay_Req, Pdelay_Req, Follow_Up           44
+Delay_Resp, Pdelay_Resp, Pdelay_Resp_Follow_Up   54
+Announce, Signaling, Management and the others   34
+===============================================  ======
+
+Because padding counts, a message cut short inside an Ethernet frame padded
+to 64 octets is caught only by its messageLength.
+
+``m_ptp`` is high for a PTP frame that is neither MALFORMED nor a runt,
+whatever its FCS. ``m_msg`` holds the octets at fixed offsets from the header
+for every messageType: body_ts is octets 34 to 43 and req_port_id octets 44
+to 53, so they carry originTimestamp, preciseOriginTimestamp or
+receiveTimestamp and requestingPortIdentity for the types that have them.
+The encapsulation field is ``MTO_ENC_ETH``, ``MTO_ENC_IPV4`` or
+``MTO_ENC_IPV6``.
+
+One-step candidates
+^^^^^^^^^^^^^^^^^^^
+
+``m_one_step`` flags a frame for the TX one-step editor as soon as its
+correctionField has been captured, long before ``m_eof``. It pulses for a
+PTPv2 Sync with twoStepFlag clear and a messageLength of at least 44, carried
+over Ethernet or over IPv4 UDP to port 319 or 320, 4 cycles after the word
+that holds header octet 15, and only when the frame continues past that word.
+IPv6 frames and IPv4 fragments never give it. ``m_one_step_off`` is the header
+offset, and the correctionField in ``m_msg`` is valid in the same cycle. The
+pulse does not depend on the FCS or on how the frame ends, which the TX path
+handles itself.
+
+Pipeline
+^^^^^^^^
+
+========  ==============================================================
+Stage     Work
+========  ==============================================================
+Input     Start and preamble check, ``m_sof`` register
+1         Frame end, byte offsets, FCS, octets 12 to 31, VLAN tags
+Decode    EtherType, IPv4 and IPv6 checks, header offset
+2         Header fields, captured per lane by comparing the word's offset
+          from the header with each field octet
+3         Length checks, status, outputs
+========  ==============================================================
+
+Fields are taken from the words as they stream past, so any field can
+straddle two words and nothing is buffered. The VLAN tag count is decided
+from the lanes of the word that holds the tags, because an Ethernet header
+can start in that same word. The IP header offset is ready two cycles after
+octet 31, which is before the first word that can hold the UDP port. The
+summary of a frame is copied into stage 3 before a following frame reloads
+stage 1, so frames can follow each other with no gap.
+
 RX path (``mto_rxts``, one per port)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The RX domain passes ``s_rx_*`` to ``m_rx_*`` with a fixed latency of 2
-``rx_clk`` cycles. In parallel the parser runs on the input word. At each SOF
-the RX domain samples both Gray core-cycle counters (see Coarse-fine merge) and
-writes an SFD item ``{frame, cnt_rise, cnt_fall, lane}`` into the SFD FIFO. At
-each end of frame it writes a result ``{frame, status, event, msg}`` into the
-result FIFO. ``frame`` is a 4-bit counter incremented at each SOF.
+``rx_clk`` cycles and drives Idle while ``rx_rst`` is high. In parallel the
+parser runs on the input word. At each SOF the RX domain writes an SFD item
+into the SFD FIFO, and at each end of frame it writes a result into the result
+FIFO. Both FIFOs are ``mto_async_fifo`` instances with four entries.
 
-The core side pops SFD items, passes them to ``mto_ddmtd`` for the merge, and
-keeps the merged timestamps in a four-entry queue. Each result is paired with
-the queued timestamp of the same frame number. An item without its result or a
-result without its item (because of a reset, a stopped clock or a lost start)
-is dropped and counted as orphan. For a paired OK result the timestamp becomes
-``ts = merged + lane offset - RX_LAT`` and the record goes to ``mto_exch``
-(event and general messages) and, for event messages, to the RX record FIFO.
-``cfg_gen`` is the active generation when ``RX_LAT`` was applied.
+=======  =====  ==========================================================
+FIFO     Width  Entry
+=======  =====  ==========================================================
+SFD      17     ``{frame[3:0], cnt_rise[5:0], cnt_fall[5:0], lane4}``
+Result   359    ``{frame[3:0], has_sof, status[2:0], event, msg[349:0]}``
+=======  =====  ==========================================================
+
+``frame`` is a 4-bit counter incremented at each SOF and cleared by
+``rx_rst``. An SOF is taken only while neither FIFO is in flush. A frame that
+starts during the flush after ``rx_rst`` gets no number and no item, and its
+result has ``has_sof`` = 0. Without this, the item of such a frame would be
+refused by the SFD FIFO while its result, written later, would get through and
+be counted as an orphan. The ``m_eof`` of a frame can come after the ``m_sof`` of the next
+one, so up to two frames are open at a time. A result takes the number of the
+oldest open frame. A third SOF closes the oldest frame without a result, so
+a frame whose end was lost cannot shift the numbering of later frames. A
+frame that ends before its SOF (in the preamble) gives a result with
+``has_sof`` = 0, which is counted by its status and takes no part in the
+pairing. The result is written one cycle after ``m_eof`` so that it never
+enters its FIFO ahead of its own item.
+
+Each bit of ``gray_rise`` and ``gray_fall`` passes through its own
+``mto_sync_bit``, which is legal because the counters are Gray coded. The
+first flop samples the counters at every ``rx_clk`` edge, and the sample
+taken by edge e leaves the second flop in the cycle after edge e + 1. The
+parser raises ``m_sof`` in the cycle after edge e that received the SOF word,
+so the item is written one cycle after ``m_sof``, when the synchronizer output
+holds exactly the counters at edge e. The values are converted from Gray to
+binary before the write. The correction constant is therefore 0 and no
+arithmetic is applied to the sample, which keeps it exact when the RX and core
+clocks slip against each other.
+
+The item is written at RX edge e + 2, crosses three pointer flops and is
+registered once more. With m the core cycle that contains edge e,
+``m_sfd_valid`` is high in cycle m + 7 at the latest, or m + 8 when the first
+pointer flop resolves late. This leaves eight cycles to ``MTO_HIST_D``. At the minimum frame spacing each crossing holds at
+most two entries, and the checker asserts that neither FIFO refuses a write
+outside a flush.
+
+The core side pops every SFD item at once, passes it to ``mto_ddmtd`` and
+notes its lane by frame number. The latency term for both lanes
+(``-RX_LAT`` and ``MTO_LANE4_OFS - RX_LAT``) is registered every cycle
+together with ``cfg_gen``, which becomes the record's ``cfg_gen``. Each merged
+timestamp then passes three stages (select the term, add it below the second,
+wrap the nanoseconds with a carry or borrow into the seconds) into a
+four-entry queue, so the queue holds final timestamps.
+
+One result at a time is held and compared with the queue head by the 4-bit
+difference ``d = frame(result) - frame(head)``:
+
+==========================================  ===============================
+Condition                                   Action
+==========================================  ===============================
+``has_sof`` = 0                             Result done, no pairing
+d = 0                                       Paired, result and head done
+d = 1 to 7 (head older)                     Head dropped as orphan
+d = 8 to 15 (head newer)                    Result dropped as orphan
+Queue empty, an item still on its way       Result waits
+Queue empty, nothing on its way             Result dropped as orphan
+Merged timestamp arrives at a full queue    Oldest entry dropped as orphan
+==========================================  ===============================
+
+An item is on its way from the SFD FIFO output to the queue, including the
+merge. The wait is bounded by the merge latency. At most one orphan is
+counted per cycle, so a result that would be dropped in the cycle of a queue
+overflow waits one cycle. A paired result with status OK gives a record to
+``mto_exch`` in the next cycle, and an event record is pushed into the RX
+record FIFO in the same cycle.
+
+A flush of the SFD FIFO clears the queue and the three stages. Items already
+inside the merge come back later with stale frame numbers. They are counted
+while the flush is high and discarded in order when they return, which relies
+on the fixed merge latency. A flush of the result FIFO discards the held
+result. Nothing is counted for flushed items and results.
 
 =====================  ===  =========  ====================================
 Signal (core side)     Dir  Width      Meaning
@@ -275,25 +502,153 @@ Signal (core side)     Dir  Width      Meaning
 ``fifo_pop``           in   1          Pop the host record FIFO
 ``fifo_data``          out  123        Head entry (``MTO_HREC_*``)
 ``fifo_level``         out  7          Entries
-``cnt_inc``            out  8          Counter increment pulses (table)
+``cnt_inc``            out  9          Counter increment pulses
 =====================  ===  =========  ====================================
 
-``m_sfd_cnt_rise`` and ``m_sfd_cnt_fall`` are the values the two counters had
-at the ``rx_clk`` edge that received the SOF word. The RX domain samples the
-counters through two flops and removes that constant depth, and the parser
-latency, exactly in binary after Gray decoding.
+Bit k of ``cnt_inc`` is counter k of the per-port counter table. Bits 0 to 2
+come from the record FIFO. Bits 3 to 6 pulse when a result with that status
+is done, bit 7 with each general record and bit 8 with each orphan.
 
 TX path (``mto_txts``, one per port)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The TX path delays every word by ``MTO_TX_LAT`` = 13 cycles from ``s_tx_*`` to
-``m_tx_*``, edited or not. The parser runs on the input word. At ``m_sof`` the
-path reads ``tod_la``, which is the TOD of the cycle whose edge will launch the
-SOF word, adds the lane offset and ``TX_LAT``, and holds the timestamp until
-the frame's end. Every OK event message yields one record to ``mto_exch`` and
-one entry in the TX record FIFO. ``cfg_gen`` is the active generation when
-``TX_LAT`` was applied. The one-step editor is described with the transmit
-path in the next release of this document.
+``m_tx_*`` through a delay line of 13 stages, which are cleared to Idle by
+``rst``. The one-step editor (``mto_txts_edit``) works on the words inside the
+delay line, so every word of every frame leaves exactly 13 cycles after it
+entered, whether the frame is edited or not, and frames can follow each other
+with no gap.
+
+=========================  ===  =====  =======================================
+Signal                     Dir  Width  Meaning
+=========================  ===  =====  =======================================
+``s_tx_data``              in   64     MII data from the MAC
+``s_tx_ctrl``              in   8      MII control from the MAC
+``m_tx_data``              out  64     MII data to the PCS, 13 cycles later
+``m_tx_ctrl``              out  8      MII control to the PCS
+``tod_la``                 in   94     TOD of the edge 12 cycles ahead
+``tod_la_gen``             in   8      Generation of ``tod_la``
+``cfg_tx_lat``             in   32     Active ``TX_LAT``
+``cfg_gen``                in   8      Active generation
+``cfg_one_step_en``        in   1      Active ``TX_CTRL.one_step_en`` bit
+``cfg_one_step_norec``     in   1      Active ``TX_CTRL.one_step_norec`` bit
+``m_rec_valid``            out  1      Record to the exchange
+``m_rec``                  out  138    ``MTO_TXR_*``
+``fifo_pop``               in   1      Pop the host record FIFO
+``fifo_data``              out  123    Head entry (``MTO_HREC_*``)
+``fifo_level``             out  7      Entries
+``cnt_inc``                out  4      Counter increment pulses
+=========================  ===  =====  =======================================
+
+Timestamps and records
+^^^^^^^^^^^^^^^^^^^^^^
+
+The parser runs on the input word. A SOF word on ``s_tx_data`` in cycle c
+gives ``m_sof`` in cycle c + 1 and leaves on ``m_tx_data`` in cycle c + 13,
+launched by edge c + 13. In cycle c + 1 ``tod_la`` is TOD(c + 1 + 12), the
+TOD of that launch edge, so ``MTO_TX_LA`` equals ``MTO_TX_LAT`` minus the
+parser latency. In that cycle the path captures ``tod_la``, ``tod_la_gen``,
+``cfg_gen``, ``cfg_one_step_en``, ``cfg_one_step_norec`` and the sum of
+``TX_LAT`` and the lane offset. Two stages add the sum below the second and
+wrap the nanoseconds with a carry into the seconds. The timestamp waits in one
+of two frame slots, because a frame can start before the previous one has
+ended. A third SOF reuses the oldest slot.
+
+In the cycle after an ``m_eof`` with status OK and an event message, the path
+emits the record (``MTO_TXR_*``, with ``gen`` from ``tod_la_gen``) to
+``mto_exch`` and pushes the host record (``MTO_HREC_*``, coarse 0) into the TX
+record FIFO. ``cnt_inc`` bits 0 to 2 are TX_SEEN, TX_DROP and TX_READ from the
+record FIFO, and bit 3 (TX_BAD) pulses once for each ``m_eof`` with status BAD_FCS,
+ABORT, RUNT or MALFORMED.
+
+When ``cfg_one_step_norec`` was set at the SOF of an edited frame, that frame
+gives neither a record nor a host record, and it is counted in neither TX_SEEN
+nor TX_DROP. The timestamp is already in the frame, and the host FIFO keeps
+its room for the other event messages. TX_BAD still counts an edited frame
+whose status is bad.
+
+One-step editing
+^^^^^^^^^^^^^^^^
+
+A frame is edited when ``cfg_one_step_en`` was set at its SOF, the parser
+flags it with ``m_one_step`` (a PTPv2 Sync with twoStepFlag clear and a
+messageLength of at least 44, over Ethernet or IPv4 UDP) and it is long
+enough. IPv6 frames and IPv4 fragments are never edited. The edit writes the
+frame's TX timestamp, which is the same value that goes into its record, into
+these octets, offsets being from the PTP header:
+
+=================  ======  ================================================
+Field              Octets  New value
+=================  ======  ================================================
+UDP checksum       -2, -1  Zero, IPv4 only
+correctionField    8-15    Old value plus the timestamp fraction (2^-16 ns),
+                           a 64-bit add that wraps
+originTimestamp    34-39   Timestamp seconds
+originTimestamp    40-43   Timestamp nanoseconds
+FCS                last 4  Old FCS XOR CRC(old frame) XOR CRC(new frame)
+=================  ======  ================================================
+
+The FCS rule keeps the syndrome of the frame, so a frame that arrives with a
+good FCS leaves with a good FCS, and one that arrives with a bad FCS leaves
+with the same error. Every other octet and every control character passes
+unchanged. Any of these fields can straddle two words, and the FCS can start
+on any lane.
+
+Note that the seconds, nanoseconds and fraction come from one 94-bit value
+formed at SOF. A second rollover of the TOD while the frame is on the wire
+therefore has no effect on the octets, and a carry from ``TX_LAT`` into the
+next second is already in the seconds field.
+
+Edit decision
+^^^^^^^^^^^^^
+
+The editor decides at the front of the delay line and edits near its end. A
+frame is committed when octets 0 to L - 1 are all data, where L is the
+larger of 64 and the header offset plus 48. That is the shortest frame that
+holds the whole Sync and its FCS and is no runt. The check is made on the
+word that holds octet L - 1 as it enters stage 0, so a frame that ends early,
+a runt or a frame with an error character before octet L is never edited and
+passes unchanged.
+
+A committed frame is edited in all its fields. If its first control
+character turns out to be anything other than a terminate (an error character
+after octet L, for example), the FCS is left as it is and the control
+character passes unchanged, so the receiver still sees the error and drops
+the frame. The parser reports such a frame as ABORT and it gives no record.
+
+The lookahead works because PTP headers start 2 octets past a multiple of 4
+(``m_hdr_off`` is 14, 18 or 22 over Ethernet, and 22 plus 4 times the sum of
+the tag count and IHL over IPv4). The first edited octet is then at most 6
+words before octet L - 1, and the commit, registered at stage 1, is in place
+before that word reaches the edit at stage 8. ``m_one_step`` comes at least
+one cycle before the word with octet L - 1 enters stage 0, so the commit
+always finds its candidate.
+
+Editor pipeline
+^^^^^^^^^^^^^^^
+
+=============  =============================================================
+Stage          Work
+=============  =============================================================
+0              Frame extent, ``m_one_step`` taken with the header offset,
+               correctionField and timestamp, commit check
+1 to 7         Delay
+8              Frame extent, CRC of the old frame, field edit into stage 9
+9              CRC of the new frame
+10             Delay
+11             CRC difference XORed into the FCS octets into stage 12
+12             Output register
+=============  =============================================================
+
+The correctionField sum is formed when ``m_one_step`` is taken, as a 16-bit add
+of the fraction with a carry into a 48-bit increment. The editor holds one set
+of edit values, and the next candidate can only replace them after the last
+originTimestamp word of the previous frame has left stage 8. Each frame is
+matched to the commit by the parity of its SOF count, which the front and the
+edit stage keep separately. The word that holds the first FCS octet is the
+last word fed to both CRCs, so the new CRC is ready when that word reaches
+stage 11, and the octets of an FCS that straddles two words are completed in
+the next cycle.
 
 Coarse-fine merge (``mto_ddmtd``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -301,41 +656,61 @@ Coarse-fine merge (``mto_ddmtd``)
 ``mto_ddmtd`` keeps a 6-bit core cycle counter ``cnt`` (incremented at every
 rising ``clk`` edge) and two Gray copies of it: ``gray_rise`` updated at the
 rising edge, and ``gray_fall`` updated at the falling edge with the value of
-``cnt``. Both go to every RX domain. An RX edge in core cycle m at fraction
-phi of the cycle (phi is the RX edge's lag behind the rising ``clk`` edge, in
-cycles) sees ``cnt_rise = m`` when phi is inside the rising window, and sees
-``cnt_fall = m - 1`` for phi < 0.5 or ``m`` for phi > 0.5 when phi is inside
-the falling window.
+``cnt``. ``gray_fall`` is the only falling-edge register of the block, and the
+SDC constrains the half-cycle path from ``cnt`` into it. Both copies go to
+every RX domain. An RX edge in core cycle m at fraction phi of the cycle (phi
+is the RX edge's lag behind the rising ``clk`` edge, in cycles) sees
+``cnt_rise = m`` when phi is inside the rising window, and sees ``cnt_fall =
+m - 1`` for phi < 0.5 or ``m`` for phi > 0.5 when phi is inside the falling
+window. Within a few picoseconds of a core edge a copy may show either value,
+so an RX edge at phi close to 0 or 1 may be attributed to either cycle.
 
-The merge uses the tracked phase phi of the port, rolled back to cycle m:
+When an SFD item arrives, the merge picks the counter from the tracked phase
+phi of the port:
 
 * for 0.25 <= phi < 0.75 it takes m = ``cnt_rise``;
 * for phi < 0.25 it takes m = ``cnt_fall`` + 1;
 * for phi >= 0.75 it takes m = ``cnt_fall``.
 
-The merge runs at cycle m + ``MTO_HIST_D`` (16), reads ``hist_tod`` (TOD and
-generation of cycle now - 16, so of cycle m), and outputs
+The item waits in a two-entry queue of its port until cycle m + 17. In that
+cycle the merge takes TOD(m) and its generation from ``hist_tod`` and
+``hist_gen`` delayed by one register, and the phase of cycle m as the tracked
+phase minus 16 times the tracker rate, formed one cycle earlier. It outputs
 ``TOD(m) + phi x T`` rounded down to 2^-16 ns, with the generation of TOD(m).
-phi x T is formed from the 32-bit phase by a constant multiply with an error
-below 2^-16 ns. The tracked phase at cycle m is the phase now minus 16 times
-the tracker rate. A port without a valid phase gives ``coarse = 1`` and phi =
-0.5.
+phi x T is ``floor(phi x 42949673 / 2^40)`` in 2^-16 ns for the 32-bit phase,
+formed by two 16 x 26-bit constant multiplies with an error below 2^-16 ns.
+``m_mts_valid`` is high in cycle m + 22 for every item.
+
+``mto_rxts`` delivers each item before cycle m + 16. The merge runs one cycle
+later than that because an RX edge close to a core edge may be attributed to
+m - 1, and its item must still be in time. An item that arrives after its
+merge cycle is dropped, so ``mto_rxts`` counts it as an orphan, and the
+checker reports it.
+
+For an item that took ``cnt_fall``, the phase of cycle m decides again between
+m = ``cnt_fall`` (phi >= 0.5) and m = ``cnt_fall`` + 1. If the phase has
+crossed the cycle boundary since the item arrived, phi is clamped to 0, which
+changes the result by less than the distance the phase moved meanwhile. A
+port without a valid phase when the item arrives gives ``coarse = 1``, phi =
+0.5 and m = ``cnt_rise``. ``coarse`` is also set when ``ph_ok`` drops before
+the merge cycle.
 
 ==================  ===  =========  =======================================
 Signal              Dir  Width      Meaning
 ==================  ===  =========  =======================================
 ``hclk``, ``hrst``  in   1          Helper clock and reset
-``rx_clk``          in   P          Sampled as data only
+``rx_clk``          in   P          Sampled by ``hclk``, and clocks the RX
+                                    cycle counter of its port
 ``gray_rise``       out  6          To every RX domain
 ``gray_fall``       out  6          To every RX domain
 ``s_sfd_*``         in   P x ...    From each ``mto_rxts``
-``m_mts_*``         out  P x ...    To each ``mto_rxts``, fixed latency
+``m_mts_*``         out  P x ...    To each ``mto_rxts``, in cycle m + 22
 ``hist_tod``        in   94         TOD of cycle now - 16
 ``hist_gen``        in   8          Its generation
 ``cfg_dgl_win``     in   16         Deglitch window
 ``ph``              out  P x 32     Tracked phase of each port, now
 ``ph_ok``           out  P          Phase valid
-``ph_sample``       out  P          Pulse when a phase sample arrived
+``ph_sample``       out  P          Pulse when a phase sample was applied
 ``fdet``            out  P x 32     d in 2^-40, signed, saturating
 ``fdet_valid``      out  P          Pulse at each new ``fdet``
 ``in_range``        out  P          d inside the unambiguous range
@@ -345,37 +720,101 @@ Signal              Dir  Width      Meaning
 DDMTD and phase
 ~~~~~~~~~~~~~~~
 
-``hclk`` samples every ``rx_clk`` and ``clk`` through a sampler flop and a
-second flop. Each beat waveform has a period of 2^N - 1 helper cycles and
-glitches near its edges. The deglitcher accepts a rising beat edge when the
-waveform has been low for ``DGL_WIN`` helper cycles, then marks the first and
-last rising transition before it has been high for ``DGL_WIN`` cycles, and
-tags the edge with the mean of the two tags of a free-running helper counter,
-with one extra fraction bit. The phase of a port is its tag minus the latest
-core-clock tag, modulo 2^N - 1, in units of T / (2^N - 1). It is rescaled to a
-32-bit cycle fraction by ``p x 2^(32-N) + p x 2^(32-2N)``, which is exact to
-within 2^-(3N-32) of a cycle. Each sample crosses to ``clk`` through
-``mto_sync_word``.
+``hclk`` samples every ``rx_clk`` and ``clk`` in ``mto_ddmtd_sampler``, whose
+flops are the only cells that take a clock as data, followed by a two-flop
+``mto_sync_bit``. Every input has the same depth, so the depth cancels in the
+phase. Each beat waveform has a period of 2^N - 1 helper cycles and glitches
+near its edges. The deglitcher accepts a rising beat edge when the waveform
+has been low for ``DGL_WIN`` helper cycles, then marks the first and last
+rising transition before it has been high for ``DGL_WIN`` cycles, and tags the
+edge with the mean of the two tags of a helper counter modulo 2^N - 1, with
+one extra fraction bit. ``DGL_WIN`` reaches the helper domain through
+``mto_sync_word`` and is resent continuously, so a helper reset alone picks
+it up again (it is 16 until then). The window must be longer than the glitch
+zone, about 6 sigma x (2^N - 1) / (T x \|1 + d x 2^N\|) helper cycles for an
+RX jitter of sigma rms, and shorter than half the beat period, which is at
+least 2^(N-2) helper cycles in range. With 5 ps rms jitter, 64 suits N = 10
+and 1024 suits N = 14. The reset value of ``DGL_WIN`` is 1024, which suits
+N = 13 to 16, so you must program it for a smaller N.
+
+The phase of a port is its tag minus the latest core-clock tag, modulo
+2^N - 1, in units of T / (2^N - 1). It is rescaled to a 32-bit cycle fraction
+by ``p x 2^(32-N) + p x 2^(32-2N)``, which leaves out less than 2^-2N of a
+cycle. Each sample word carries the phase, the beat period (the distance to
+the previous edge) and the age of the edge, all in half helper cycles. The age
+keeps counting until ``mto_sync_word`` takes the word into ``clk``.
 
 Let d be the RX frequency minus the core frequency, as a fraction. The phase
 phi then changes by -d cycles per core cycle. Successive samples are one RX
-beat apart, (1 - 2^-N) / (2^-N + d) helper cycles. The frequency detector
-measures that beat period in helper cycles and derives d from it with a
-sequential divider, and it counts RX cycles over 2^N core cycles to settle the
-sign of 2^-N + d. It resolves d to better than 2^-N / 16 within two beats. A
-port is ``in_range`` when 2^-N + d exceeds 2^-N / 4 and d is below 2^-N.
+beat apart, B = (1 - 2^-N) / \|2^-N + d\| helper cycles. At each sample the
+frequency detector starts a restoring divider of 47 steps that forms
+
+* d x 2^40 = (2(2^N - 1) - 2B) x 2^(40-N) / 2B when the port runs ahead of
+  the helper (2^-N + d > 0);
+* d x 2^40 = -(2(2^N - 1) + 2B) x 2^(40-N) / 2B when it runs behind.
+
+This resolves d to about 2^-2N from two beats. The side is settled by a 4-bit
+Gray counter of RX cycles in ``rx_clk``, sampled into ``clk`` and summed over
+windows of 2^(N+4) core cycles. The port runs ahead of the helper when the sum
+exceeds 2^(N+4) - 16. The sum is good to about two RX cycles, so a window of
+2^N cycles could not tell the sides apart near the no-beat band, and a window
+of 2^(N+4) cycles leaves a margin of two. Until the first window ends the port
+is taken to run ahead, so ``fdet`` is usable at once, but ``in_range`` stays
+low. The verdict of a window is applied 128 core cycles after the window ends,
+because ``stopped`` is raised up to 69 cycles after the last RX edge. A window
+in which the port was stopped, or which is followed by a stop within those 128
+cycles, leaves the side as it was and keeps ``in_range`` low until the next
+window.
+
+A port is ``in_range`` when it is known to run ahead of the helper, 2^-N + d
+exceeds 2^-N / 4, d is below 2^-N, a sample came within the last 2^(N+4)
+core cycles, and the RX clock runs. Ports in the no-beat band (\|2^-N + d\|
+below 2^-N / 4) and ports behind the helper get ``fdet`` but no valid phase.
 
 Each port's tracker is an alpha-beta filter in the core domain with a 48-bit
 phase (unit 2^-48 cycle) and a signed 40-bit rate (unit 2^-48 cycle per core
-cycle). Its rate is seeded from ``fdet`` (rate = -d). Each sample is
-attributed to its core cycle, the prediction is compared with it after wrapping
-the residual to half a cycle, and phase and rate are corrected by alpha = 2^-2
-and beta = 2^-(N+4) of the residual. Because the prediction uses the measured
-rate, the whole cycles that pass between samples are counted from d, so any
-port with d in range keeps a valid phase. ``ph_ok`` needs ``in_range``, two
-samples in a row whose residual is below 1/8 cycle, and no gap of more than two
-expected beat periods without a sample. A stopped RX clock (no RX cycle counted
-in 64 core cycles) clears ``ph_ok`` and sets ``stopped``.
+cycle). The phase advances by the rate every cycle. A sample is compared with
+the prediction at the instant of its beat edge, which lies A core cycles
+before the comparison:
+
+``A = (a / 2 + 3.5) x (1 + 2^-N) + 2.5 + 22``
+
+where a is the age in the word. The 3.5 helper cycles are the sampler depth
+and the half cycle by which the first high sample follows the edge, 2.5 is the
+mean delay of ``mto_sync_word``, and 22 is the latency of the shift-and-add
+multiply that forms rate x A. The residual ``sample - (phase - rate x A)`` is
+wrapped to half a cycle. Because the crossing delay is known to within half a
+core cycle, the attribution leaves an error below \|d\| x T / 2, which is
+1.3 ps at N = 10 and 0.1 ps at N = 14 at the edge of the range.
+
+After reset, a stop, a helper reset, a gap or a residual of 1/8 cycle or
+more, samples set the phase outright. The core side sees a helper reset by the
+first sample after it, which carries no beat period. The next ``fdet`` seeds
+the rate (rate = -d), the sample after it sets the phase once more, and from
+then on phase and rate are corrected by alpha = 2^-2 and beta = 2^-(N+4) of
+the residual. Until two samples in a row have had a small residual, every
+``fdet`` re-seeds the rate. Because the prediction uses the measured rate, the
+whole cycles that pass between samples are counted from d, so any port with d
+in range keeps a valid phase. ``ph_ok`` needs ``in_range``, two samples in a
+row whose residual is below 1/8 cycle, and no gap of more than two beat
+periods (the last one measured) without a sample.
+
+A stopped RX clock (no RX cycle counted in 64 core cycles) sets ``stopped``
+and clears ``in_range`` and ``ph_ok``. With the synchronizer this happens 66
+to 69 core cycles after the last RX edge. The frequency detector ignores the
+first two samples after a stop. The beat period of the first one spans the
+stop, and the second one may start at an edge made by the clock starting
+again at an arbitrary point of the beat. The tracker restarts as after reset,
+so ``ph_ok`` returns only after a fresh ``fdet``, a new phase and two good
+samples, and after a full window has confirmed the side. The Gray counter has no reset,
+because only the differences of its samples are used.
+
+The jitter of a sample grows as 1 / \|1 + d x 2^N\| towards the no-beat band,
+because the beat edge gets slower. With 5 ps rms jitter on the RX edges the
+unit testbench measures a tracked phase error of about 1.5 ps rms at N = 10,
+4 ps rms at d = -0.67 x 2^-N, and 1 ps rms at N = 14 and 16. Merged timestamps
+are within about 5 ps rms of the RX edge, most of which is the jitter of the
+edge itself.
 
 TOD (``mto_tod``)
 ~~~~~~~~~~~~~~~~~
@@ -383,35 +822,90 @@ TOD (``mto_tod``)
 The TOD register runs ``MTO_TX_LA`` = 12 cycles ahead of the current cycle,
 and a delay line provides the current TOD and the history. Every control input
 acts on the leading register, so the TX lookahead, the current TOD and the
-history are exact copies of one sequence.
+history are exact copies of one sequence. If L(k) is the leading value in
+cycle k, then TOD(c) = L(c - 12), ``tod_la`` in cycle k is L(k) and
+``hist_tod`` is L(k - 28).
 
-Each cycle the leading TOD adds 2 ns and 0.56 ns (``MTO_T_FRAC48``, in 2^-48
-ns), the rate trim (signed 40 bits in 2^-48 ns per cycle), and the slew share.
-The slew share is ``clamp(slew_rem, floor(SLEW_MAX x 2^32 / 2^N))`` in 2^-48
-ns, and it is subtracted from ``slew_rem``, so no epoch moves the TOD by more
-than ``SLEW_MAX``. Nanoseconds wrap at 10^9 with a carry into the seconds. The
-78-bit sub-second add is split over two pipeline stages with the carry
-precomputed.
+The leading TOD holds 48-bit seconds, nanoseconds and a 48-bit fraction of a
+nanosecond. The arithmetic below is in 2^-48 ns, and the seconds wrap modulo
+2^48. Each cycle adds the nominal period, the rate trim, the slew share and,
+when one is due, an alignment move or a step::
 
-At an epoch boundary the servo may issue three commands, applied to the
-leading TOD in the cycle after their valid:
+   L(k) = L(k-1) + T48 + trim + share + move + step
+   T48  = 2 x 2^48 + MTO_T_FRAC48
 
-* ``slew_valid`` with ``slew_add`` (signed 64 bits in 2^-48 ns) adds to
-  ``slew_rem``;
-* ``align_valid`` with ``align_move`` (signed 32-bit cycles in 2^-32) moves
-  the TOD by ``-align_move x T`` at once (2.56 ns = 64/25 ns, formed by a
-  constant multiply);
-* ``trim_valid`` with ``trim`` replaces the rate trim.
+The sub-second add is split into three pipeline stages: the fraction, then the
+nanoseconds one cycle later with the carry and the wrap at 10^9, then the
+seconds with the carry or borrow of the wrap. Each increment is first brought
+into the range -10^9 to 10^9 ns, so one wrap in either direction is enough.
 
-``step_valid`` from ``mto_regs`` with ``{step_sec (signed 48), step_ns (30),
-step_frac (16)}`` adds the step at once, clears ``slew_rem``, and is applied
-in the same cycle as the generation change that goes with it. The generation
-``cfg_gen`` travels with the leading TOD, so every history and lookahead value
-carries the generation it was made under.
+After reset L(k) is zero for k <= 2 and advances from cycle 3, so without
+commands L(k) = (k - 2) x T48. The delay line also resets to zero, so the
+current TOD is zero up to cycle 14.
 
-The residue is the position of the current TOD against the grid of 2.56 ns
-within the second: ``res = frac(sub_second_ns x 25/64)``, wrapped to -0.5 to
-0.5 and given in 2^-32 cycles. It needs only shifts and adds.
+Commands
+^^^^^^^^
+
+The table gives, for each command, the first leading value whose increment
+includes it.
+
+===================  =================  =====================================
+Command in cycle v   First value with   Amount
+                     the command
+===================  =================  =====================================
+``trim_valid``       L(v + 8)           ``trim`` (signed 40 bits) replaces
+                                        the rate trim of every later
+                                        increment
+``align_valid``      L(v + 10)          move = floor(-``align_move`` x T48 /
+                                        2^32), once
+``step_valid``       L(v + 5)           step_sec x 10^9 x 2^48 + step_ns x
+                                        2^48 + step_frac x 2^32, once, with
+                                        ``step_sec`` signed
+Slew share of        L(k + 7)           share(k), once
+cycle k
+===================  =================  =====================================
+
+The alignment move uses the same rounded period as the count, so a move of a
+whole cycle (``align_move`` = 2^32) is exactly one nominal increment. It is
+formed by a constant multiply in 16-bit pieces over four cycles.
+
+``step_valid`` comes from ``mto_regs`` in the first cycle in which ``cfg_gen``
+shows the generation of the commit. The generation travels with the leading
+TOD: ``tod_la_gen`` in cycle k is ``cfg_gen`` of cycle k - 5, so L(v + 5) is
+both the first stepped value and the first value of the new generation.
+``hist_gen`` is ``tod_la_gen`` of 28 cycles earlier.
+
+Slew
+^^^^
+
+``slew_rem`` (signed 64 bits, 2^-48 ns) and the share register move from
+cycle k to k + 1 as follows, with the first matching row:
+
+==================  =========================  ===========================
+Condition in k      ``slew_rem`` in k + 1      share(k + 1)
+==================  =========================  ===========================
+``step_valid``      0                          0
+``slew_valid``      sat64(slew_rem +           0
+                    ``slew_add``)
+otherwise           slew_rem - share(k + 1)    clamp(slew_rem, C)
+==================  =========================  ===========================
+
+C = ``SLEW_MAX`` x 2^(32-N), taken from the active ``SLEW_MAX`` of cycle k.
+Because 32 - N >= 16, C is exact and 2^N x C = ``SLEW_MAX`` x 2^32, so in any
+2^N consecutive cycles the slew moves the TOD by at most ``SLEW_MAX`` (in
+2^-16 ns). A command cycle takes no share. A step clears ``slew_rem``, but
+shares already formed still reach the TOD.
+
+Residue
+^^^^^^^
+
+``tod_res`` in cycle c is the residue of TOD(c) against the 2.56 ns grid,
+formed from the bus value with S = ``tod_ns`` x 2^32 + ``tod_frac``::
+
+   tod_res = bits 37:6 of ((S x 25) mod 2^38)
+
+This is frac(S x 2^-32 x 25/64) in 2^-32 cycles, rounded down. Read as signed,
+it lies between -0.5 and 0.5 cycle.
 
 =================  ===  =====  ==========================================
 Signal             Dir  Width  Meaning
@@ -435,130 +929,691 @@ PPS and periodic output
 
 Each output fires on the first cycle c for which TOD(c) + T/2 reaches its
 due time, so it leaves on the core edge nearest to the due time. The output is
-high from cycle c for ``PPS_WIDTH`` or ``PER_WIDTH`` cycles. The PPS due time
-is the next whole second. The periodic due times are ``PER_START`` + k x
-``PER_PERIOD`` while ``PER_CTRL.enable`` is set. When a due time is already
-behind TOD + T/2 without having fired (after a step, or when the output is
-enabled late), the due time advances by one period per cycle until it is
-ahead, without firing, and PPS re-arms on the next whole second.
+high from cycle c for ``PPS_WIDTH`` or ``PER_WIDTH`` cycles, and a new firing
+restarts the count. The PPS due time is the next whole second. The periodic
+due times are ``PER_START`` + k x ``PER_PERIOD`` while ``PER_CTRL.enable`` is
+set. When a due time is already behind TOD + T/2 without having fired (after a
+step, or when the output is enabled late), the periodic due time advances by
+one period every other cycle until it is ahead, without firing, and PPS
+re-arms on the next whole second.
+
+The comparison uses X(c) = TOD(c) + T/2 formed on the TOD bus value, with T/2
+= 1 ns + 0x47AE147A x 2^-32 ns. Seconds are compared modulo 2^48 as a signed
+difference, so the outputs keep working when the seconds wrap. A step is seen
+at the first current TOD that includes it.
+
+For PPS, with the due second D (1 after reset), each cycle c applies the first
+matching row:
+
+==========================  ===============================================
+Condition                   Action
+==========================  ===============================================
+TOD(c) is the first value   D = seconds of X(c) + 1, no pulse
+after a step
+Seconds of X(c) >= D        Pulse from cycle c, D = D + 1
+==========================  ===============================================
+
+The periodic output is decided for cycle c in cycle c - 2, with the
+configuration of that cycle. It keeps the due time, an armed flag and a flag
+that the next due time is ready, which is false in the cycle after the due
+time changes::
+
+   load    = enable and not enable at the previous decision
+   reached = X(c) >= due
+   advance = enable and not load and no step at c and reached and next ready
+   pulse from c when advance and armed
+   due     = PER_START if load, due + PER_PERIOD if advance
+   armed   = 0 if not enable, load or step at c; 1 if not reached
+
+``PPS_WIDTH`` and ``PER_WIDTH`` are read in cycle c - 1. Change
+``PER_START`` and ``PER_PERIOD`` only while the periodic output is disabled.
+Due times closer together than two cycles fire late.
 
 Exchange (``mto_exch``)
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The exchange runs one channel on the reference port ``REF_PORT`` (a candidate
-channel is added with switchover). It takes that port's RX records (events
-and general messages) and TX records. It keeps a record only when
-``domainNumber`` equals ``DOMAIN``, ``gen`` equals ``cfg_gen`` in the record,
-and ``gen`` equals the active generation. RX Sync, Follow_Up and Delay_Resp
-must come from ``MASTER_ID``/``MASTER_PORT``. Delay_Resp must carry the own
-clockIdentity and portNumber ``REF_PORT + 1`` as requestingPortIdentity. The
-rest is counted as filtered.
+The exchange pairs the PTP messages of the reference port into offset and
+mean path delay samples, filters the delay, gates both against outliers and
+sends accepted offsets to the servo. It runs one channel on ``REF_PORT``. The
+channel is a module of its own (``mto_exch_chan``), so a candidate channel on a
+second port can be added for switchover.
 
-Pairing:
+=================  ===  =====  ============================================
+Signal             Dir  Width  Meaning
+=================  ===  =====  ============================================
+``s_rx_valid``     in   P      RX record of each port
+``s_rx_rec``       in   462P   ``MTO_RXR_*``
+``s_tx_valid``     in   P      TX record of each port
+``s_tx_rec``       in   138P   ``MTO_TXR_*``
+``cfg_*``          in          Active ``REF_PORT``, ``DOMAIN``,
+                               ``MASTER_ID``/``MASTER_PORT`` (80 bits),
+                               ``OWN_ID``, ``ASYM`` (P x 32), ``DLY_GATE``,
+                               ``OFS_GATE``, ``RESEED_CNT``, ``DLY_FILT``,
+                               ``cfg_gen``
+``reseed``         in   1      Pulse from the servo, re-seeds both gates
+``ofs_valid``      out  1      Pulse with an accepted offset
+``ofs``            out  64     Offset in 2^-16 ns, signed
+``sts_ofs``        out  64     Last accepted offset
+``sts_mpd``        out  32     ``mpd_f`` saturated to 0 to 2^32 - 1
+``sts_ofs_big``    out  1      Last Sync pair was beyond two seconds
+``sts_big_sec``    out  32     Seconds of the last big Sync pair, signed
+``sts_big_ns``     out  32     Nanoseconds of that pair, signed
+``cnt_inc``        out  8      Increment pulse of ``XCNT[k]`` on bit k
+=================  ===  =====  ============================================
 
-* Sync with twoStepFlag clear: t1 = its originTimestamp, c_s = its
-  correctionField, t2 = its timestamp. The Sync pair is complete.
-* Sync with twoStepFlag set: t2 and c_s are held with its sequenceId. A
-  Follow_Up with the same sequenceId supplies t1 = preciseOriginTimestamp and
-  adds its correctionField to c_s. A Follow_Up with any other sequenceId, or
-  with none held, is stale.
-* A Sync whose sequenceId is not the last Sync's plus one (after the first)
-  counts a gap and discards any held Sync.
-* A TX Delay_Req gives t3 with its sequenceId. A Delay_Resp with that
-  sequenceId gives t4 = receiveTimestamp and c_r = its correctionField. Any
-  other Delay_Resp is stale.
+Records
+^^^^^^^
 
-With ``ms = t2 - t1 - c_s`` and ``sm = t4 - t3 - c_r`` (differences of
-timestamps in 2^-16 ns, 64-bit signed):
+Only the RX and TX records of the reference port are used. Records of every
+other port are ignored and not counted. The exchange takes one RX and one TX
+record per cycle with no backpressure. The messages used are RX Sync,
+Follow_Up and Delay_Resp and TX Delay_Req. Every other message type is
+ignored without counting.
 
-* a complete delay pair gives the sample ``mpd = (ms + sm) >>> 1`` using the
-  latest complete Sync pair of the same generation;
-* a complete Sync pair gives ``ofs = ms - mpd_f - ASYM`` once ``mpd_f`` is
-  seeded.
+A used record is kept when all of the following hold, and is otherwise
+counted as FILTERED:
 
-The delay filter is ``mpd_f += rsh(mpd - mpd_f, DLY_FILT)``. A delay sample is
-an outlier when ``DLY_GATE`` is not zero and ``|mpd - mpd_f| > DLY_GATE``. An
-offset is an outlier when ``OFS_GATE`` is not zero and ``|ofs - ofs_pred| >
-OFS_GATE``, where ``ofs_pred`` is the last accepted offset. Outliers are
-counted and dropped. The first sample after reset, a step, a generation
-change or a reference change seeds the filter (``mpd_f = mpd``) or the
-prediction, and ``RESEED_CNT`` consecutive outliers make the next sample a new
-seed. Accepted offsets go to the servo as ``ofs_valid`` and ``ofs``.
+* ``domainNumber`` equals ``DOMAIN``;
+* the record's ``gen`` and ``cfg_gen`` fields both equal ``cfg_gen`` in the
+  cycle the record is presented;
+* for RX Sync, Follow_Up and Delay_Resp, sourcePortIdentity equals
+  ``cfg_master_id`` = ``{MASTER_ID_HI, MASTER_ID_LO, MASTER_PORT}``;
+* for Delay_Resp, requestingPortIdentity equals ``{OWN_ID_HI, OWN_ID_LO,
+  REF_PORT + 1}``.
 
-A timestamp difference is formed from seconds and nanoseconds with the
-seconds difference limited to -2 to 2, so it is exact. A larger difference
-sets ``ofs_big`` with the seconds and nanoseconds for the status registers and
-sends nothing to the servo. The unit accepts one record per cycle from each
-stream and its arithmetic is pipelined.
+The ``coarse`` flag of an RX record is not used. When an RX and a TX record of
+the same cycle are both filtered, the second increment is emitted in the next
+cycle. A backlog of up to 3 increments is held and emitted one per cycle.
+
+The configuration is read in the cycle in which each step uses it. It changes
+only at a commit, which also changes the generation and so restarts the
+channel (see Gates).
+
+Pairing
+^^^^^^^
+
+The channel holds a two-step Sync ``{seq, t2, c_sync}``, the sequenceId of the
+last kept Sync, and a Delay_Req ``{seq, t3}``, each with a valid flag. Kept
+records are paired as follows.
+
+=============  ============================================================
+Record         Action
+=============  ============================================================
+Sync           If a last sequenceId is held and the Sync's sequenceId is
+               not that value plus one (modulo 2^16), GAP is counted. The
+               held two-step Sync is always discarded and the last
+               sequenceId is replaced. With twoStepFlag (flags bit 9) set,
+               the Sync is held. With it clear, the Sync completes a Sync
+               pair with t1 = originTimestamp, t2 = its timestamp and c_s =
+               its correctionField.
+Follow_Up      With a held Sync of the same sequenceId, it completes a Sync
+               pair with t1 = preciseOriginTimestamp, the held t2 and c_s =
+               held correctionField + its correctionField (modulo 2^64),
+               and the held Sync is released. Otherwise STALE_FUP is
+               counted and the held Sync stays.
+TX Delay_Req   Replaces the held Delay_Req with its sequenceId and t3 = its
+               timestamp.
+Delay_Resp     With a held Delay_Req of the same sequenceId, it completes a
+               delay pair with t4 = receiveTimestamp and c_r = its
+               correctionField, and the held Delay_Req is released.
+               Otherwise STALE_DRESP is counted.
+=============  ============================================================
+
+When an RX Delay_Resp and a TX Delay_Req arrive in the same cycle, the
+Delay_Resp is matched against the Delay_Req held before that cycle.
+
+A record that completes a pair is a completing record. Completing records
+must be at least 4 cycles apart, because the filter and the gates need that
+long to update their state. The minimum frame spacing guarantees 9 cycles.
+
+Differences
+^^^^^^^^^^^
+
+Each pair gives one difference ``X = A - B - C`` with ``A = t2, B = t1, C =
+c_s`` for a Sync pair (``X = ms``) and ``A = t4, B = t3, C = c_r`` for a delay
+pair (``X = sm``). Timestamps are taken as ``{sec, ns, frac}`` with ``frac =
+0`` for a wire timestamp, and every field is unsigned. With exact integers:
+
+* ``dsec = A.sec - B.sec``;
+* if ``dsec < -2`` or ``dsec > 2`` the pair is big;
+* otherwise ``D = (dsec x 10^9 + A.ns - B.ns) x 2^16 + A.frac - B.frac``
+  and ``X = (D - C) mod 2^64``, read as signed 64 bits.
+
+A big Sync pair sets ``sts_ofs_big`` and loads ``sts_big_sec`` with ``dsec``
+saturated to 32 bits signed and ``sts_big_ns`` with ``(A.ns - B.ns) mod
+2^32``. It sends nothing to the servo and clears the latest ``ms``. Every
+Sync pair that is not big clears ``sts_ofs_big``. A big delay pair is dropped.
+
+Delay and offset
+^^^^^^^^^^^^^^^^
+
+Every Sync pair that is not big replaces the latest ``ms``. A delay pair that
+is not big gives a delay sample when a latest ``ms`` is held. Otherwise it is
+dropped. With exact integers and ``k = DLY_FILT``:
+
+* ``mpd = floor((ms + sm) / 2)``;
+* ``d = mpd - mpd_f``;
+* the filter update is ``mpd_f = mpd_f + rsh(d, k)``, and the seed is
+  ``mpd_f = mpd``. Both results fit in 64 bits.
+
+A Sync pair that is not big gives an offset when ``mpd_f`` has been seeded
+since the last reset, generation change or reference change. Otherwise it is
+dropped. The offset and its error against the prediction are:
+
+* ``ofs = (ms - mpd_f - ASYM[REF_PORT]) mod 2^64``, read as signed 64 bits,
+  with ``ASYM`` sign-extended;
+* ``q = ofs - ofs_pred``, exact.
+
+Gates
+^^^^^
+
+The delay gate and the offset gate each hold a seed flag and an 8-bit count of
+consecutive rejections. A sample x (``d`` or ``q``) with gate value G
+(``DLY_GATE`` or ``OFS_GATE``, unsigned) is an outlier when ``G != 0`` and
+``|x| > G``. Each sample is decided in this order:
+
+1. With the seed flag set, the sample is a seed. The flag and the count clear.
+2. Otherwise an outlier is dropped and counted (DLY_OUTLIER or OFS_OUTLIER),
+   and the count increments. When the count reaches ``RESEED_CNT`` (0 acts
+   as 1), the seed flag sets, the count clears and RESEED is counted in the
+   same cycle.
+3. Otherwise the sample is accepted and the count clears.
+
+A seed or accepted delay sample updates ``mpd_f`` as above. A seed or
+accepted offset sets ``ofs_pred``, ``sts_ofs`` and ``ofs`` to the offset,
+pulses ``ofs_valid`` and counts OFFSETS.
+
+Reset, a generation change (``cfg_gen`` differs from its value in the previous
+cycle) and a reference change (``cfg_ref_port`` differs likewise) in cycle m
+clear the held Sync, the last sequenceId, the held Delay_Req, the latest
+``ms`` and the seeded state of ``mpd_f``, set both seed flags and clear both
+counts. Every record presented before cycle m is dropped, with its pending
+counter increments and outputs that are due after cycle m. Records presented
+in cycle m and later are judged against the new state. ``mpd_f`` and
+``ofs_pred`` keep their values, so ``sts_mpd`` and ``sts_ofs`` still show the
+last results. The ``reseed`` pulse in cycle m sets both seed flags and clears
+both counts for every decision made after cycle m. It leaves the pairing
+state and ``mpd_f`` in place.
+
+Timing
+^^^^^^
+
+With the completing or counted record presented in cycle n, results appear as
+follows.
+
+==========  ==============================================================
+Cycle       Result
+==========  ==============================================================
+n + 2       FILTERED (plus any backlog)
+n + 3       STALE_FUP, STALE_DRESP, GAP
+n + 9       ``sts_ofs_big``, ``sts_big_sec``, ``sts_big_ns``
+n + 13      DLY_OUTLIER and RESEED from the delay gate
+n + 14      ``mpd_f`` updated
+n + 15      ``sts_mpd``
+n + 15      ``ofs_valid``, ``ofs``, ``sts_ofs``, OFS_OUTLIER, OFFSETS and
+            RESEED from the offset gate
+==========  ==============================================================
+
+The delay gate decides in cycle n + 12 and the offset gate in cycle n + 14,
+so a ``reseed`` pulse in cycle m applies to delay samples with n >= m - 11 and
+to offsets with n >= m - 13.
 
 Servo (``mto_servo``)
 ~~~~~~~~~~~~~~~~~~~~~
 
-The epoch timer pulses ``epoch`` every 2^N cycles, first 2^N cycles after
-reset. In the epoch cycle ``mto_regs`` applies a pending commit, so the new
-active bank and generation are seen from the next cycle. The servo then, in
-order, judges the reference and updates the loops, using ``ph`` of the
-reference port as it was in the epoch cycle, ``tod_res`` of that cycle, and
-the newest accepted offset since the previous epoch.
+The servo updates its loops once per epoch. The epoch timer pulses ``epoch``
+for one cycle every 2^N cycles. If the first cycle after reset is cycle 0,
+the epoch cycles are 2^N, 2 x 2^N, and so on. In the epoch cycle
+``mto_regs`` applies a pending commit, so the new active bank and generation
+are seen from the next cycle.
 
-States: FREE (``servo_en`` clear, FFW 0, trim 0), FLL, PLL. Holdover follows
-with reconfiguration. FREE goes to FLL when ``servo_en`` is set. FLL goes to
-PLL at the first epoch whose newest ``fdet`` satisfies ``|fdet| < 2^(40-N-3)``
-and whose reference has ``ph_ok``. At handover the setpoint takes the current
-phase and the frequency integrator takes the current FFW, so the FFW does not
-move.
+Update timing
+^^^^^^^^^^^^^
 
-FLL, each epoch that has a new ``fdet`` (d in 2^-40)::
+For an epoch cycle E with previous epoch cycle E' (or reset), the update
+uses these inputs:
 
-   ffw_raw = ffw + gain(FLL_GAIN, fdet)
+==========================  ================================================
+Input                       Value used
+==========================  ================================================
+Reference port              ``cfg_ref_port`` in cycle E
+``ph``, ``ph_ok``           Of the reference port in cycle E
+``link``, ``stopped``,      Of the reference port in cycle E
+``in_range``
+``tod_res`` (r)             In cycle E
+``fdet``                    The last one with ``fdet_valid`` of the
+                            reference port in cycles E' + 1 to E; the epoch
+                            has a new ``fdet`` if there is one
+``ofs`` (o)                 The last one with ``ofs_valid`` in cycles E' + 1
+                            to E; the epoch has a new offset if there is one
+``ph_sample``               Whether the reference port had a pulse in
+                            cycles E' + 1 to E (the epoch has a phase
+                            sample)
+Gains, limits, thresholds,  The active bank of cycle E + 1, so a commit
+``servo_en``, ``time_en``,  applied at E is used by this update, including
+``align_en``,               its judgement of the reference
+``EXCH_TIMEOUT``
+==========================  ================================================
 
-PLL, each epoch (e and phases in 2^-32 cycles, FFW and I_f in 2^-48)::
+Every result of the update appears in cycle E + 64: the loop registers, the
+state and the ``sts_*`` outputs take their new values at edge E + 64, and
+``slew_valid``, ``align_valid``, ``trim_valid`` and ``exch_reseed`` are
+one-cycle pulses in cycle E + 64. The latency is the same whatever the state
+and the enables. ``trim_valid`` is issued at every epoch with the trim
+register, ``slew_valid`` only when the time loop runs and ``align_valid`` only
+when the alignment runs.
 
-   e       = wrap32(sp - ph)
+The reference is usable (``ref_ok``) when ``link`` is high, ``stopped`` is
+low and ``in_range`` is high.
+
+Loop state
+^^^^^^^^^^
+
+Every register below is cleared by reset, and the state resets to FREE.
+
+============  =========  ==================================================
+Register      Width      Meaning
+============  =========  ==================================================
+``ffw``       40 signed  Frequency word, 2^-48 (also ``sts_ffw``)
+``I_f``       64 signed  Frequency integrator, 2^-48
+``sp``        32         Phase setpoint, 2^-32 cycles
+``I_t``       64 signed  Time integrator, 2^-48 ns per cycle
+``trim``      40 signed  Rate trim, 2^-48 ns per cycle (also ``sts_trim``)
+``o_last``    64 signed  Offset of the last epoch that had a new offset
+``lock_cnt``  8          Consecutive epochs inside the lock thresholds
+``algn_cnt``  8          Consecutive epochs inside the alignment threshold
+``ffw_avg``   40 signed  Holdover frequency word, 2^-48
+``trim_avg``  40 signed  Holdover rate trim, 2^-48 ns per cycle
+``ph_gap``    4          Consecutive PLL epochs without a phase sample
+``ofs_gap``   16         Consecutive PLL epochs without a new offset
+============  =========  ==================================================
+
+States
+^^^^^^
+
+The state is 3 bits wide, with codes 0 (FREE), 1 (FLL), 2 (PLL) and 3 (HOLD,
+holdover). Each update is decided by the state at its start, and the first
+matching row applies:
+
+=========  ===============================  ===============================
+State      Condition                        Update
+=========  ===============================  ===============================
+any        ``servo_en`` clear               Clear ``ffw``, ``I_f``, ``sp``,
+                                            ``I_t``, ``trim``, ``ffw_avg``
+                                            and ``trim_avg`` at once,
+                                            without the FFW rate limit. Go
+                                            to FREE
+FREE       ``servo_en`` set                 Go to FLL
+FLL        not ``ref_ok``                   Hold
+FLL        new ``fdet`` with ``|fdet|`` <   Handover: ``sp`` = ``ph``,
+           2^(37-N), and ``ph_ok``          ``I_f`` = ``ffw``, pulse
+                                            ``exch_reseed``, go to PLL. The
+                                            FFW does not move
+FLL        new ``fdet``                     Frequency-locked update
+FLL        no new ``fdet``                  Hold
+PLL        reference lost                   Holdover move, go to HOLD
+PLL        not ``ph_ok``                    Hold
+PLL        otherwise                        Phase-locked update, alignment
+                                            if ``align_en``, time loop if
+                                            ``time_en`` and a new offset,
+                                            lock status, averages
+HOLD       ``ref_ok`` and ``ph_ok``         Exit: pulse ``exch_reseed``, go
+                                            to FLL. The FFW does not move
+HOLD       otherwise                        Holdover move
+=========  ===============================  ===============================
+
+A hold leaves every loop register and the FFW unchanged. Every update other
+than a phase-locked update clears ``locked``, ``aligned``, ``lock_cnt`` and
+``algn_cnt``. ``o_last`` takes o at every epoch that has a new offset,
+whatever the state.
+
+Reference loss
+^^^^^^^^^^^^^^
+
+An update that starts in PLL first counts the gaps and then judges the
+reference with the new counts. ``ph_gap`` clears when the epoch has a phase
+sample and otherwise increments, saturating at 15. ``ofs_gap`` clears when the
+epoch has a new offset or ``time_en`` is clear, and otherwise increments,
+saturating at 65535. An update that starts in any other state clears both
+counters. The reference is lost when any of these holds:
+
+* ``ref_ok`` is low (link loss, a stopped RX clock or ``in_range`` low)
+* ``ph_gap`` is 8 or more
+* ``time_en`` is set, ``EXCH_TIMEOUT`` is not zero and ``ofs_gap`` is at
+  least ``EXCH_TIMEOUT``
+
+The limit of 8 covers two beat periods at any frequency in range. An
+in-range port runs ahead of the helper by more than 2^-N / 4, so its beat
+period is below 4 x 2^N core cycles, which is four epochs. Empty epochs are
+normal while the FLL pulls in, so the phase-sample and exchange causes are
+judged in PLL only, and a loss in FLL holds the loops as before.
+
+The update of the epoch that judges the reference lost enters holdover, so
+``sts_servo_state`` reads 3 from cycle E + 64. A change of ``link``,
+``stopped`` or ``in_range`` in cycle c is therefore seen in state 3 from
+cycle E + 64, where E is the first epoch cycle at or after c. A missing
+phase sample is seen at the eighth epoch in PLL without one, and a missing
+offset at epoch ``EXCH_TIMEOUT``.
+
+Holdover
+^^^^^^^^
+
+Every phase-locked update ends by updating the averages from the new ``ffw``
+and ``trim``::
+
+   ffw_avg  = ffw_avg + rsh(ffw - ffw_avg, 4)        when locked is set
+   trim_avg = trim_avg + rsh(trim - trim_avg, 4)
+   ffw_avg  = ffw, trim_avg = trim                   otherwise
+
+``locked`` is the value just judged by the same update. Before lock the
+averages therefore follow the loop, and a holdover before lock keeps the
+values of the last phase-locked update. Other updates leave the averages
+alone, except that a clear ``servo_en`` clears them.
+
+The holdover move runs at the entry to HOLD and at every update in HOLD
+that does not exit. It drives the FFW towards the average through the normal
+limits, so the FFW moves by at most ``FFW_DMAX`` per epoch, and sets the trim
+from its average at once::
+
+   ffw_raw = ffw_avg
+   ffw     = ffw + clamp(clamp(ffw_raw, A_f) - ffw, FFW_DMAX)
+   trim    = clamp(trim_avg, A_t)
+   I_t     = trim
+
+``I_f`` and ``sp`` keep their values, and neither the time loop nor the
+alignment runs, so ``slew_valid`` and ``align_valid`` stay low while
+``trim_valid`` still carries the frozen trim.
+
+The exit leads to FLL, as from FREE, with the FFW, ``I_f`` and ``I_t``
+unchanged. The FLL then hands over to PLL under the usual rule, which sets
+``sp`` and ``I_f`` again, and the time loop resumes from the frozen trim. The
+``exch_reseed`` pulse of the exit re-seeds the exchange gates before the
+offsets are used again. After an exchange timeout the reference port is
+usually still usable, so the servo leaves holdover at the next epoch and
+returns to it after another ``EXCH_TIMEOUT`` epochs in PLL if the offsets do
+not resume.
+
+Arithmetic
+^^^^^^^^^^
+
+All values below are integers in the units given. Each ``gain()`` result is
+64 bits signed (see Fixed-point helpers), and every sum marked ``sat64`` is
+formed exactly and then saturated to 64 bits signed.
+
+Frequency-locked update (``fdet`` in 2^-40)::
+
+   ffw_raw = sat64(ffw + gain(FLL_GAIN, fdet))
+
+Phase-locked update (e and phases in 2^-32 cycles)::
+
+   e       = (sp - ph) mod 2^32, read as signed
    p_f     = gain(FREQ_KP, e)
-   i_try   = I_f + gain(FREQ_KI, e)
-   ffw_raw = p_f + i_try
+   k_f     = gain(FREQ_KI, e)
+   i_try   = sat64(I_f + k_f)
+   ffw_raw = sat64(p_f + i_try)
 
-The FFW is then limited in range and rate::
+Both updates then limit the FFW in range and rate, with ``FFW_MAX`` above
+0x7FFFFFFF acting as 0x7FFFFFFF::
 
-   ffw_lim = clamp(ffw_raw, FFW_MAX x 2^8)
-   ffw_new = ffw + clamp(ffw_lim - ffw, FFW_DMAX)
+   A_f     = min(FFW_MAX, 0x7FFFFFFF) x 2^8
+   ffw_lim = clamp(ffw_raw, A_f)
+   ffw     = ffw + clamp(ffw_lim - ffw, FFW_DMAX)
 
-``I_f`` takes ``i_try`` unless ``ffw_new`` differs from ``ffw_raw`` and the
-integral term has the sign of ``ffw_raw - ffw_new`` (conditional
-integration).
+In a phase-locked update ``I_f`` takes ``i_try``, except that it keeps its
+value when the new ``ffw`` differs from ``ffw_raw`` and k_f pushes further
+into the limit, that is k_f > 0 and ``ffw_raw`` > ``ffw``, or k_f < 0 and
+``ffw_raw`` < ``ffw``. A frequency-locked update leaves ``I_f`` alone.
 
-Alignment, each PLL epoch with ``align_en``, with ``r = tod_res``::
+Alignment uses the ``sp`` from before the update, so e is formed first::
 
    a  = clamp(gain(ALIGN_GAIN, r), ALIGN_MAX)
-   sp = sp + a
-   TOD moves by -a x T (align_valid)
+   sp = (sp + a) mod 2^32
 
-Time loop, each epoch with ``time_en`` and a new offset ``o`` (2^-16 ns)::
+``align_move`` is a (32 bits signed), and the TOD moves by -a x T.
 
-   slew_add = -gain(TIME_KP, o) x 2^32        (2^-48 ns)
-   t_try    = I_t - gain(TIME_KI, o)          (2^-48 ns per cycle)
-   trim     = clamp(t_try, TRIM_MAX x 2^8)
+Time loop (o in 2^-16 ns)::
 
-``I_t`` takes ``t_try`` unless it was clamped in the direction of the update.
+   slew_add = sat64(-gain(TIME_KP, o) x 2^32)          (2^-48 ns)
+   k_t      = gain(TIME_KI, o)
+   t_try    = sat64(I_t - k_t)                         (2^-48 ns per cycle)
+   A_t      = min(TRIM_MAX, 0x7FFFFFFF) x 2^8
+   trim     = clamp(t_try, A_t)
 
-Lock: ``locked`` is set after ``LOCK_CNT`` consecutive PLL epochs with |e| <
-``LOCK_PH_THR`` and (without ``time_en`` or) |o| < ``LOCK_OFS_THR`` for the
-last offset, and cleared at the first epoch with |e| > ``UNLOCK_PH_THR`` or
-|o| > ``UNLOCK_OFS_THR``. ``aligned`` is set after ``LOCK_CNT`` consecutive
-locked epochs with |r| < ``ALIGN_THR`` and cleared when unlocked or |r| >
-``UNALIGN_THR``.
+``I_t`` takes ``t_try``, except that it keeps its value when k_t < 0 and
+t_try > A_t, or k_t > 0 and t_try < -A_t.
 
-FFW output: ``m_ffw_data`` takes ``ffw_new`` and ``m_ffw_valid`` rises when
-the value changes and no transfer is waiting. While a transfer waits the data
-holds. After the handshake, if a newer value exists it is offered at once.
-Because every epoch's FFW obeys ``FFW_DMAX`` against the one before, a value
-offered after k epochs of waiting differs from the accepted one by at most k
-x ``FFW_DMAX``.
+Lock status
+^^^^^^^^^^^
+
+Each phase-locked update judges the lock after the loops, with magnitudes
+formed exactly (``|e|`` on 33 bits, ``|o_last|`` on 65 bits) and ``o_last``
+already updated by this epoch. The update is outside the lock when either
+condition holds:
+
+* ``|e|`` > ``UNLOCK_PH_THR``
+* ``time_en`` is set and ``|o_last|`` > ``UNLOCK_OFS_THR``
+
+It is inside the lock when ``|e|`` < ``LOCK_PH_THR`` and, with ``time_en``
+set, ``|o_last|`` < ``LOCK_OFS_THR``.
+
+Outside clears ``locked`` and ``lock_cnt``. Inside increments ``lock_cnt``
+(saturating at 255) and sets ``locked`` when the new count is at least
+``LOCK_CNT``. Otherwise ``lock_cnt`` clears and ``locked`` keeps its value.
+
+The alignment status follows with the new ``locked``. When ``locked`` is clear
+or ``|r|`` > ``UNALIGN_THR``, ``aligned`` and ``algn_cnt`` clear. When
+``|r|`` < ``ALIGN_THR``, ``algn_cnt`` increments (saturating at 255) and ``aligned``
+sets when the new count is at least ``LOCK_CNT``. Otherwise ``algn_cnt``
+clears and ``aligned`` keeps its value.
+
+Status outputs
+^^^^^^^^^^^^^^
+
+===================  =====  ===============================================
+Signal               Width  Value
+===================  =====  ===============================================
+``sts_servo_state``  3      State code
+``sts_locked``       1      ``locked``
+``sts_aligned``      1      ``aligned``
+``sts_ref_ok``       1      ``ref_ok`` judged at the last epoch
+``sts_ffw``          40     ``ffw``
+``sts_trim``         40     ``trim``
+``sts_phase_err``    32     e of the last phase-locked update
+``sts_residue``      32     r of the last epoch
+===================  =====  ===============================================
+
+FFW output
+^^^^^^^^^^
+
+The output keeps the last value the PLL accepted (zero after reset). In every
+cycle where ``m_ffw_valid`` is low or ``m_ffw_ready`` is high, the next cycle
+offers the current ``ffw`` on ``m_ffw_data`` and raises ``m_ffw_valid`` if it
+differs from the last accepted value, counting a transfer in the present
+cycle. While a transfer waits, the data holds. A new FFW is therefore offered
+from cycle E + 65 when no transfer is waiting, and at once after the
+handshake otherwise. Because every update obeys ``FFW_DMAX`` against the one
+before, a value offered after k epochs of waiting differs from the accepted
+one by at most k x ``FFW_DMAX``, except after a change to FREE.
+
+Reconfiguration rules
+~~~~~~~~~~~~~~~~~~~~~
+
+These rules apply to the reconfiguration features (bumpless gain change,
+latency and asymmetry re-trim, switchover and holdover).
+
+* A gain change transfers the proportional difference into the frequency
+  loop's integrator so the FFW holds at the commit epoch. The time loop keeps
+  its trim integrator unchanged and uses the new gains from the next offset.
+* A change of the reference's PHY latency or delayAsymmetry becomes a known
+  pending step. The remaining known step at the instant of each timestamp
+  travels with t2 and t3, and the exchange removes that stored value, never
+  the value remaining at the loop update.
+* The Gray counter copies and the DDMTD samplers are timed together. The SDC
+  bounds the minimum and maximum delay from the ``clk`` pins to the first RX
+  synchronizer flops of both copies, relative to the DDMTD sampler paths, to
+  within T/8 at every corner, which keeps the merge windows' margin.
 
 Registers and commit
 ~~~~~~~~~~~~~~~~~~~~
 
-See ``interface.rst``. The active bank leaves ``mto_regs`` as named ``cfg_*``
-signals with the widths of their fields. ``mto_regs`` also drives
-``cfg_gen`` (the low 8 bits of ``GEN``), ``step_valid`` and the step amount.
+``mto_regs`` is the APB4 completer and holds the shadow and active banks, the
+commit control, the TOD snapshot, the saturating counters and the interrupt
+status. The register
+map is ``registers.csv``. The active bank leaves the unit as named ``cfg_*``
+signals with the widths of their fields. ``mto_regs`` also drives ``cfg_gen``
+(the low 8 bits of ``GEN``), ``step_valid`` and the step amount.
+
+======================  ====  ==========  ======================================
+Signal                  Dir   Width       Meaning
+======================  ====  ==========  ======================================
+``epoch``               in    1           Epoch pulse from the servo
+``cfg_*``               out   per field   Active bank
+``cfg_gen``             out   8           Active generation
+``commit_applied``      out   1           Pulse in the cycle after an applied
+                                          commit
+``step_valid``          out   1           Pulse with ``commit_applied`` when
+                                          ``COMMIT.step`` was set
+``step_sec``            out   48          Step seconds, signed
+``step_ns``             out   30          Step nanoseconds
+``step_frac``           out   16          Step fraction in 2^-16 ns
+``tod_*``               in    48, 30, 32  Current TOD for ``SNAP``
+``sts_*``               in    various     Status register sources
+``sts_ffw_wait``        in    1           ``m_ffw_valid`` high and
+                                          ``m_ffw_ready`` low, driven in
+                                          ``mto_top``
+``cnt_inc_port``        in    16 x P      Per-port counter increments
+``cnt_inc_exch``        in    8           Exchange counter increments
+``rx_fifo_data``        in    123 x P     RX record FIFO head (``MTO_HREC_*``)
+``rx_fifo_level``       in    7 x P       RX record FIFO level
+``rx_fifo_pop``         out   P           Pop the RX record FIFO
+``tx_fifo_*``           both              Same for the TX record FIFOs
+``irq``                 out   1           Interrupt, level high, from a
+                                          flop
+======================  ====  ==========  ======================================
+
+Bus timing
+^^^^^^^^^^
+
+The address is decoded and the read data are registered in the setup phase
+(``s_apb_psel`` high, ``s_apb_penable`` low). A read therefore returns the
+state of the setup cycle. Every side effect (a shadow write, a commit
+request, a capture, a record pop, an interrupt clear or enable write) takes
+place at the end of the access phase.
+``s_apb_pready`` is the inverse of ``rst``, so a transfer never waits once
+reset has been released.
+
+``s_apb_pslverr`` is raised in the access phase in these cases, and the
+transfer then changes nothing:
+
+* the address is outside the map. This includes addresses with
+  ``s_apb_paddr[1:0]`` not zero, the gaps between registers, and the rows of
+  ports at or above ``NUM_PORTS``;
+* a write to a read-only register;
+* a write to a shadow register, or a commit request, while
+  ``COMMIT_STS.pending`` is set. The pending state is taken in the access
+  cycle.
+
+A read outside the map returns zero. Reserved bits read as zero and ignore
+writes. On shadow registers every byte lane is written only when its
+``s_apb_pstrb`` bit is set. ``COMMIT.commit`` and ``SNAP.capture`` act only
+when ``s_apb_pstrb[0]`` is set. ``s_apb_pprot`` is not used.
+
+Commit
+^^^^^^
+
+Each shadow field is range checked every cycle and the result is registered.
+Because an access phase never directly follows another, the registered result
+always includes the last shadow write when a commit request arrives. A
+refused commit sets ``COMMIT_STS.refused`` and writes the word offset of the
+lowest failing register to ``COMMIT_STS.field``. It does not raise
+``s_apb_pslverr``. An accepted request clears ``refused``, ``applied`` and
+``field``, sets ``pending`` and stores ``COMMIT.step`` with it.
+
+A pending request is applied in the next ``epoch`` cycle. A request accepted
+in an epoch cycle waits for the following epoch. With the epoch pulse in
+cycle e:
+
+=========  ==============================================================
+Cycle      Effect
+=========  ==============================================================
+e          The old active bank and generation are still seen
+e + 1      New active bank, ``cfg_gen`` and ``GEN`` incremented,
+           ``commit_applied`` high for one cycle, ``pending`` clear and
+           ``applied`` set. ``step_valid`` is high for this cycle when
+           ``COMMIT.step`` was set.
+=========  ==============================================================
+
+``step_sec``, ``step_ns`` and ``step_frac`` hold the active ``STEP_*``
+values at all times, so you only sample them with ``step_valid``.
+
+Status, snapshot and interrupt
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The status registers (``SERVO_STS`` to ``BIG_OFS_NS``, ``PORT_STS``,
+``FDET``) read the ``sts_*`` inputs as they are in the setup cycle. A
+``SNAP.capture`` write copies ``tod_sec``, ``tod_ns`` and ``tod_frac`` in its
+access cycle, which is the TOD before any step applied in that cycle.
+
+The interrupt status is kept in ``mto_regs_irq``. Its sources are taken
+without a register stage from these signals:
+
+=========================  ==================================================
+Status bits                Source
+=========================  ==================================================
+``lock`` to                Edges of ``sts_locked``, ``sts_aligned`` and
+``holdover_exit``          ``sts_servo_state`` == 3, each against its own
+                           copy from the previous cycle. The copies reset
+                           to zero, which is the reset state of the servo
+``commit_applied``         ``epoch`` with ``COMMIT_STS.pending`` set
+``commit_refused``         A commit request with the registered range check
+                           failing
+``stale_fup`` to           ``cnt_inc_exch`` bits 1 to 5
+``ofs_outlier``
+``ffw_wait``               ``epoch`` with ``sts_ffw_wait``
+``ref_range``              ``sts_in_range`` of ``cfg_ref_port`` low
+``rx_nonempty``,           ``rx_fifo_level`` and ``tx_fifo_level`` not zero
+``tx_nonempty``
+``rx_overflow``,           ``cnt_inc_port`` bits 16p + 1 and 16p + 10
+``tx_overflow``
+=========================  ==================================================
+
+Each status register takes ``(status & ~clear) | set`` at every edge, where
+clear holds the written ones of a status write in its access phase. ``irq``
+is the OR of status and enable over both pairs of registers, registered once.
+The switchover source is tied low until that feature is added.
+
+Counters
+^^^^^^^^
+
+Each counter increments by one for every cycle in which its ``cnt_inc_port``
+or ``cnt_inc_exch`` bit is high, and stays at 0xFFFFFFFF once there. Port p
+uses bits ``cnt_inc_port[16*p+k]`` for k = 0 to 12 (see the counter table in
+``interface.rst``). Slots 13 to 15 of every port have no counter, read as zero
+without an error, and ignore their increment bits, so you can read a port's
+block of 16 words in one sweep. They are read-only like the other counters.
+
+Record windows
+^^^^^^^^^^^^^^
+
+``rx_fifo_data`` and ``tx_fifo_data`` are the head entries of the record
+FIFOs (``MTO_HREC_*``) and the windows format them as in ``interface.rst``.
+An entry counts as present when its FIFO level is not zero. The ``coarse``
+bit is always zero in the TX window. A read of word 3 pops the entry with a
+one-cycle ``rx_fifo_pop`` or ``tx_fifo_pop`` pulse in the access phase, but
+only when the entry was present in the setup cycle. The next transfer can
+therefore read the new head at once. Reads of words 0 to 2, reads of an empty
+window and writes never pop.
+
+Map generation
+^^^^^^^^^^^^^^
+
+``rtl/mto_regmap.vh`` (offsets, field positions, reset values, range checks
+and the shadow bank layout), ``sw/mto_regs.h`` (the C header for firmware)
+and ``dv/unit/tb_regs_exp.svh`` (the expectations of the unit testbench) are
+generated from ``registers.csv``. After you change the table, run the
+following from the repository root and commit the three files with it::
+
+   python3 scripts/gen_regs.py
+
+Shadow registers must stay contiguous, one block of global registers and one
+block per port, because the generator lays the banks out by word.

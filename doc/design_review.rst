@@ -1,0 +1,164 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had no part
+in it. Each fault below was shown with a failing case, and the plan was changed
+before the RTL was written. The last column names the test or run that covers
+the fault, or says what is still open. Test names are the ``make`` targets
+(``unit-*`` for unit testbenches, ``top-*`` for closed-loop tests).
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - The reference was declared lost on any epoch without a phase sample.
+       With the oscillator 20 ppm fast the beat is longer than an epoch, so
+       empty epochs are normal and the servo fell into holdover during
+       pull-in.
+     - critical
+     - The loop reads the tracker's phase every epoch. Loss needs a link
+       loss, a stopped clock, an out-of-range frequency, two missing beat
+       periods after phase lock, or an exchange timeout.
+     - Acquisition from +20 and -20 ppm in ``top-lock_p20_2step`` and
+       ``top-lock_m20_1step``. The per-cause loss tests come with holdover
+       and are open.
+   * - R2
+     - The DDMTD phase is unambiguous only for -2^-N/3 < d < 2^-N. At N = 16
+       with the oscillator 20 ppm slow the phase wrapped the wrong way and
+       the loop drove away from lock.
+     - critical
+     - Frequency acquisition runs until the reference is within 2^-N/8. The
+       detector resolves better than 2^-N/16 from the beat period and seeds
+       the tracker's rate.
+     - ``unit-ddmtd`` (detector across the range and just outside it),
+       closed-loop acquisition at N = 10. N = 14 and 16 acquisition runs are
+       open.
+   * - R3
+     - The outlier gates were never rebased. After reset every real delay was
+       rejected, and a 20 ns latency change shifted every sample past the
+       gate, so holdover could never be left.
+     - critical
+     - Filter and prediction are seeded after reset, step, holdover and
+       switchover, shifted by a computed latency or asymmetry change, and
+       re-seeded after a programmed number of rejections.
+     - ``unit-exch`` and ``unit-exchm`` (seeding and re-seeding). The latency
+       re-trim while locked is open.
+   * - R4
+     - The candidate channel never got t3, so it could never qualify.
+     - critical
+     - Each channel takes its own port's RX and TX streams.
+     - Open (the candidate channel is not built yet).
+   * - R5
+     - SFD items and parse results were paired by order. A reset or a stopped
+       clock mid-frame shifted every later timestamp onto the wrong frame.
+     - critical
+     - Both carry a frame number, the core side pairs by it and drops
+       orphans, and a reset handshake clears the port's merge line and queue.
+     - ``unit-rxts`` (reset mid-frame). The top-level reset tests are open.
+   * - R6
+     - With a one-step master no offset was formed because the Sync's
+       originTimestamp was not extracted.
+     - critical
+     - The parser extracts it and the exchange takes t1 from it.
+     - ``unit-parser``, ``unit-exch`` and ``top-lock_m20_1step``.
+   * - R7
+     - Alignment acting through the time loop at the message rate oscillated
+       at slow Sync rates, and lock was declared before PPS was aligned.
+     - major
+     - Alignment moves the setpoint and the TOD together every epoch, and an
+       aligned status has its own threshold.
+     - Periodic-output measurement in the closed-loop tests. The second
+       message rate and the alignment step response are open.
+   * - R8
+     - APB4 drains one word every two cycles for all FIFOs, so back-to-back
+       event frames on every port can only be absorbed for a burst.
+     - major
+     - The drain rate and the longest lossless burst per depth are stated, a
+       record pops on its last word, and one-step records can be switched
+       off.
+     - Open (burst tests come with the line-rate work).
+   * - R9
+     - One PPS per second cannot be simulated in CI, so the PPS target was
+       measured nowhere.
+     - major
+     - The periodic output follows the PPS rule with a programmable period.
+     - Periodic-output measurement in the closed-loop tests.
+   * - R10
+     - Records need more macros than planned at depth 64, and the block
+       exceeds 40,000 cells.
+     - minor
+     - The macro count follows the record width, and layout runs at a reduced
+       size.
+     - Open (``make synth``).
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - A port whose link partner is 25 ppm below the core at N = 14 is
+       outside the unambiguous range, so every record from it was coarse.
+     - major
+     - The tracker unwraps with the rate seeded from the measured d, so every
+       port with a beat keeps a valid phase. The no-beat band around
+       d = -2^-N still gives coarse records.
+     - ``unit-ddmtd`` at -25 ppm. The no-beat band is open.
+   * - S2
+     - Delay on the Gray counter copies shifts the instant at which the RX
+       domain sees them change. At 900 ps the merge trusted the rising copy
+       while it still showed the previous cycle, an error of one cycle that
+       depends on phase.
+     - major
+     - The SDC must bound the minimum and maximum delay of both copies,
+       including both clock insertions and the DDMTD sampler offset, to stay
+       inside the merge window margin.
+     - Open (the SDC comes with synthesis).
+   * - S3
+     - A non-first IPv4 fragment of a UDP datagram can carry payload that
+       looks like a one-step Sync, and the editor would damage it and write
+       a good FCS.
+     - major
+     - The parser accepts IPv4 only with a fragment offset of zero and MF
+       clear.
+     - ``unit-parser`` (fragment cases).
+   * - S4
+     - The time loop subtracted the pending step remaining at the loop update
+       from an offset measured earlier, so a slewed-out step was counted
+       again.
+     - major
+     - The remaining known step is taken with each t2 and t3 and removed in
+       the exchange arithmetic.
+     - Open (latency re-trim while locked is not built yet).
+   * - S5
+     - A record whose SFD fell just before a step took the new generation
+       with a pre-step timestamp, so one pair mixed both sides of the step.
+     - critical
+     - The generation travels with the TOD through the history and the
+       lookahead, the record carries it and the generation of its latency,
+       and the exchange discards a record whose two differ.
+     - ``unit-exch`` (generation filter). The directed top-level case near
+       the epoch boundary is open.
+   * - S6
+     - Moving the proportional difference into the integrator on a gain
+       change puts a phase correction into the time loop's rate trim.
+     - major
+     - The transfer applies to the frequency loop only. A time-loop gain
+       change keeps the trim and uses the new gains from the next offset.
+     - Open (bumpless gain change is not built yet).

@@ -1,0 +1,972 @@
+Marettimo-PTP verification
+===========================
+
+Closed-loop testbench
+---------------------
+
+The closed-loop testbench (``dv/tb``, top module ``tb_top``) puts ``mto_top``
+between a behavioural plant and a firmware model, closes both loops and
+measures the results against the plant's own time. Nothing the design reports
+is used as an expected value. Port 0 is the reference port, and any other port
+receives and sends Idle.
+
+Plant
+~~~~~
+
+=================  ==========================================================
+Part               Behaviour
+=================  ==========================================================
+Oscillator         Drives ``clk`` and ``hclk`` = ``clk`` x (1 - 2^-N) from
+                   one phase accumulator, so the two stay locked. Its
+                   frequency is 390.625 MHz x (1 + offset + drift + wander +
+                   FFW x 2^-48), with a drift of 2 ppm/s and a random walk
+                   of 5 x 10^-11 per microsecond. It accepts the FFW after 1
+                   to 6 cycles of ``m_ffw_ready`` latency and applies it
+                   150 ns later.
+Grandmaster        Runs on an ideal time base with its own 390.625 MHz
+                   clock. It sends a Sync about every 5.3 us (two-step with
+                   Follow_Up, or one-step), a non-PTP frame after one Sync
+                   in three, and a Delay_Resp 1 us after each Delay_Req
+                   arrives. Its timestamps are the exact master times of
+                   the SFD instants at its MDI, with the sub-nanosecond part
+                   in correctionField. Frames use EtherType 0x88F7 and
+                   start on lane 0 or 4 at random.
+Fiber              5 us from master to slave and 5.002 us back. The slave's
+                   ``rx_clk`` is the master's clock delayed by the fiber and
+                   the RX PHY, with 5 ps rms of white jitter on every edge.
+PHYs               RX latency 41.375 ns and TX latency 28.625 ns, measured
+                   for lane 0 as the specification defines them. Each lane
+                   adds 0.32 ns.
+Firmware           Programs the block over APB4, commits, drains both record
+                   FIFOs of port 0 (a transfer takes three cycles), polls
+                   ``SERVO_STS`` and steps the TOD. Its MAC sends a
+                   Delay_Req about every 14.4 us on ``s_tx`` of port 0, with
+                   a non-PTP frame after half of them.
+=================  ==========================================================
+
+The Delay_Req interval is longer than the 11 us round trip through the fiber
+and the master, because the exchange holds only the latest Delay_Req and a
+Delay_Resp that arrives after the next Delay_Req is stale.
+
+The plant records, for every frame, the true instant of the timestamp point at
+the slave's MDI in master time. For RX this is the master's emission instant
+plus the fiber delay. For TX it is the real time of the ``clk`` edge that
+launches the SOF word plus the TX PHY latency and the lane offset. The
+master's t4 is that instant plus the slave-to-master fiber delay.
+
+Test sequence
+~~~~~~~~~~~~~
+
+The master's time starts 3.5 ms before a whole second (999.9965 s) and the
+slave's TOD starts from its reset value, so the first Sync pair is more than
+two seconds away. The firmware then works as follows:
+
+1. It checks ``ID`` and ``PARAMS``, programs the registers below with
+   ``CTRL.servo_en`` only, and commits.
+2. It waits for the exchange's report. A big offset (``SERVO_STS.ofs_big``)
+   is stepped out with ``BIG_OFS_SEC`` and ``BIG_OFS_NS``. A reported offset
+   larger than 100 ns is stepped out with ``OFFSET_HI`` and ``OFFSET_LO``.
+   Every step is a commit with ``COMMIT.step``, and the firmware waits 20 us
+   before it reads the offset again. With ``+PRESET=1`` it instead steps the
+   TOD once from a ``SNAP`` capture and the master's time, as a time source
+   outside PTP would.
+3. It enables the time loop and the alignment, starts the periodic output on
+   a due time about 300 us ahead, and commits.
+4. It records the lock and aligned times from ``SERVO_STS``. From the
+   aligned time it measures for ``MEAS_US``, or until 50 us after the second
+   boundary when the run is long enough to reach it.
+5. It stops the traffic, drains the FIFOs for 30 us and checks the counters.
+
+Running
+~~~~~~~
+
+You run a test with ``make top-<test>``. Each line of
+``dv/tests/ci_tests.txt`` gives the test name, the build (``P1_N10_D16`` is
+one port, N = 10 and 16-entry FIFOs) and the plusargs.
+
+==================  ========================================================
+Test                Plant
+==================  ========================================================
+``lock_p20_2step``  Oscillator +20 ppm, two-step master
+``lock_m20_1step``  Oscillator -20 ppm, one-step master
+``lock_p20_1step``  Oscillator +20 ppm, one-step master
+``lock_m20_2step``  Oscillator -20 ppm, two-step master
+``acq_p150_2step``  Oscillator +150 ppm, two-step master, so the FLL acts
+                    before the handover
+==================  ========================================================
+
+==================  =======  ===============================================
+Plusarg             Default  Meaning
+==================  =======  ===============================================
+``+OFFSET_PPM``     20       Initial oscillator offset in ppm
+``+TWO_STEP``       1        Two-step (1) or one-step (0) master
+``+RUN_US``         4200     Simulated time limit in us
+``+MEAS_US``        1500     Measurement window after alignment in us
+``+SEED``           1        Seed of the plant's noise and traffic
+``+PRESET``         0        Preset the TOD instead of stepping from offsets
+``+JITTER_FS``      5000     rms jitter of the ``rx_clk`` edges in fs
+==================  =======  ===============================================
+
+A cycle watchdog stops the run with ``$fatal`` after ``RUN_US`` + 1 ms of core
+cycles. The testbench uses a femtosecond time precision, which ``tb.f`` sets
+with ``--timescale 1fs/1fs``. It turns the assertions of the bound checkers on
+after eight core cycles of reset, because a ``$past()`` at the first edge sees
+the random power-up state.
+
+Every 100 us the test prints the servo state, FFW, phase error, residue,
+offset and mean path delay as the block reports them, next to the plant's
+frequency error and TOD error. With ``+TRACE_EXCH=<n>`` it also prints the
+first n records that reach the exchange, and with ``+TRACE_PORT=<n>`` the first
+n changes of the DDMTD status of port 0.
+
+Register values
+~~~~~~~~~~~~~~~
+
+The gains follow from the loop equations of the servo. One FFW LSB changes the
+core frequency by 2^-48, so over one epoch of 2^N cycles it moves the phase
+error by 2^(N-16) units of 2^-32 cycle. With e the phase error of epoch k, the
+phase-locked loop is
+
+.. code-block:: text
+
+   e[k+1] = e[k] - 2^(N-16) x (FREQ_KP x e[k] + I_f[k])
+   I_f[k+1] = I_f[k] + FREQ_KI x e[k]
+
+which is a second-order loop with alpha = 2^(N-16) x ``FREQ_KP`` and beta =
+2^(N-16) x ``FREQ_KI`` per epoch. The testbench uses alpha = 1/8 and beta =
+1/128, which gives a damping of 0.71 and a natural frequency of 0.088 rad per
+epoch. A model of this loop with 1 to 4 epochs of delay in the phase
+measurement pulls in from 20 ppm within about 60 epochs, with a peak phase
+error of 0.13 to 0.16 cycle, and stays stable up to 6 epochs of delay.
+
+The time loop sees one offset per Sync, about every two epochs at N = 10. A
+proportional gain of 1/4 slews a quarter of each offset. A trim of o x
+2^(31-N) units of 2^-48 ns per cycle would remove an offset o (in 2^-16 ns)
+within two epochs, and the integral gain is 1/64 of that. This gives a damping
+of 1.
+
+====================  ==================  ==================================
+Register              Value               Reason
+====================  ==================  ==================================
+``FLL_GAIN``          mant 1, shift -7    ``fdet`` (2^-40) times 2^8 is the
+                                          full correction, and half of it
+                                          is applied. At ±20 ppm the FLL hands
+                                          over at its first estimate
+                                          because the window is 2^(37-N).
+``FREQ_KP``           mant 1, shift N-13  alpha = 1/8
+``FREQ_KI``           mant 1, shift N-9   beta = 1/128
+``TIME_KP``           mant 1, shift 2     1/4 of each offset
+``TIME_KI``           mant 1, shift N-25  1/64 of the full-rate correction
+``ALIGN_GAIN``        mant 1, shift 3     1/8 of the residue per epoch
+``ALIGN_MAX``         0x00800000          5 ps per epoch, so the setpoint
+                                          ramp stays below about 60 ps of
+                                          tracking error, and 0.5 cycle is
+                                          removed in 256 epochs
+``FFW_MAX``           0x0D1B7176          200 ppm
+``FFW_DMAX``          0x80000000          7.6 ppm per epoch
+``SLEW_MAX``          0x00100000          16 ns per epoch
+``TRIM_MAX``          0x002A0000          about 1 ppm of the TOD rate
+``LOCK_PH_THR``       0x01000000          10 ps, above the phase noise
+``UNLOCK_PH_THR``     0x04000000          40 ps
+``LOCK_OFS_THR``      0x00010000          1 ns
+``UNLOCK_OFS_THR``    0x00100000          16 ns
+``ALIGN_THR``         0x01000000          10 ps
+``UNALIGN_THR``       0x04000000          40 ps
+``LOCK_CNT``          8
+``DLY_FILT``          3
+``DGL_WIN``           2^(N-6)             T/64 (40 ps) of phase, eight
+                                          times the jitter rms
+``RX_LAT[0]``         41.375 ns           The RX PHY model
+``TX_LAT[0]``         28.625 ns           The TX PHY model
+``ASYM[0]``           -1 ns               (5 us - 5.002 us) / 2
+``PER_PERIOD``        4096 ns             1600 cycles, on the 2.56 ns grid
+``PPS_WIDTH``         1000 cycles
+====================  ==================  ==================================
+
+Measurements
+~~~~~~~~~~~~
+
+Every figure is printed as the test runs, and the test fails if a target is
+missed. Only frames and edges after the aligned status are scored.
+
+========================  =================================================
+Measurement               Target
+========================  =================================================
+Lock and aligned times    Reached before the end of the run, then never lost
+Periodic output           Rising edge against the master's due time, mean
+                          within ±100 ps and peak within ±400 ps
+PPS                       One pulse at the second boundary, within ±400 ps
+RX and TX timestamps      Against the true SFD instant in master time, 99.9%
+                          within ±50 ps, none beyond ±200 ps, and no coarse
+                          RX record
+Record conservation       One record per event frame, none unknown or
+                          duplicated, ``CNT`` seen = read + waiting +
+                          dropped, no drops, no RX errors or orphans
+Pass-through              ``m_tx`` equals ``s_tx`` 13 cycles earlier and
+                          ``m_rx`` equals ``s_rx`` 2 cycles earlier
+========================  =================================================
+
+Two figures are printed for information only. The mean core frequency error
+over the measurement window comes from the oscillator's edge times. The RX and
+TX timestamp errors against the slave's own TOD (sampled every 64 cycles)
+separate timestamping errors from time-loop errors.
+
+Results
+~~~~~~~
+
+The figures below are from the ``P1_N10_D16`` build. Each run simulates
+3.58 ms (1.40 million core cycles) in about 60 to 90 s, and the build takes
+about 100 s. Lock and aligned times count from the commit that enables the
+servo. Timestamp and output errors are mean and peak in ps.
+
+==================  =====  =======  ===========  ===========  ===========  ===
+Test                Lock   Aligned  Periodic     RX           TX           PPS
+                    (us)   (us)     output       timestamps   timestamps
+==================  =====  =======  ===========  ===========  ===========  ===
+``lock_p20_2step``  200    302      -0.1, -18.6  0.1, 15.8    0.2, 12.3    2.2
+``lock_m20_1step``  176    713      -0.3, -17.7  0.1, 16.1    0.1, 12.6    1.5
+``lock_p20_1step``  205    304      -0.1, -16.9  0.2, 14.3    0.2, 13.1    1.1
+``lock_m20_2step``  176    711      -0.2, -19.4  0.2, 16.8    0.1, 11.6    0.1
+``acq_p150_2step``  none   none
+==================  =====  =======  ===========  ===========  ===========  ===
+
+In ``acq_p150_2step`` the FLL hands over when ``|fdet|`` falls below 2^(37-N),
+which is 122 ppm at N = 10, while the oscillator is still about 120 ppm off.
+The phase-locked loop then slips cycles without end. The FFW swings between
+-33 and -72 ppm and the phase error sweeps the whole cycle. A model of the
+loop with 3 epochs of delay locks from 60 ppm with these gains and from
+75 ppm with twice the bandwidth, but from no offset above 100 ppm.
+
+At N = 14 an epoch is 42 us, so acquisition and alignment take longer than CI
+allows. A run of a ``P1_N14_D8`` build with ``+RUN_US=16000`` locks 2.7 ms and
+aligns 7.6 ms after the servo is enabled, and then meets every target
+(periodic output 6.8 ps mean and 11.5 ps peak, RX and TX timestamps within
+8 ps).
+
+Reset and step tests
+~~~~~~~~~~~~~~~~~~~~
+
+These tests disturb a block that is locked and aligned, and check that it
+comes back. Each one runs the firmware sequence above up to lock and
+alignment, serves the FIFOs for 30 us, applies its disturbance in the middle
+of traffic, waits for the block to recover and then measures for 120 us
+before the traffic stops. The code is in ``dv/tb/tb_reset_tests.svh``, and
+all five tests use the ``P1_N10_D16`` build with a two-step master at
++20 ppm.
+
+=================  ==========================================================
+Test               Disturbance
+=================  ==========================================================
+``reset_core``     ``rst`` for 32 core cycles, three RX cycles after the SOF
+                   word of a Sync. The firmware then configures the block
+                   again, steps the TOD from the reported offsets and
+                   enables the time loop, as after power-up.
+``reset_rx``       ``rx_rst[0]`` for 10 RX cycles in the middle of a frame
+                   with at least 24 words to go, with a Sync sent right
+                   behind that frame. 40 us later, ``rx_rst[0]`` for 6 RX
+                   cycles three cycles after the SOF word of a Sync.
+``reset_helper``   ``hrst`` for 12 us, about 4.7 beat periods at N = 10.
+``rx_clock_stop``  ``rx_clk[0]`` held low for 4 us from the third RX edge
+                   after the SOF word of a Sync, while the master keeps
+                   sending.
+``step_epoch``     Time loop and alignment off, then six steps of +1 us and
+                   -1 us in turn. Each step applies at an epoch E chosen so
+                   that the SOF word of a Sync arrives in core cycle E - 3,
+                   E + 1, E + 16, E + 17, E + 18 or E + 19.
+=================  ==========================================================
+
+The first stepped TOD is that of cycle E + 18, so the step test puts Syncs on
+both sides of it. To place a Sync, the test writes the master's next Sync
+time so that the SOF word reaches the RX edge inside the chosen core cycle,
+which it finds from the epoch pulse and the measured core period. The clock
+stop uses ``rx_clk_run`` in ``tb_top``, which gates ``rx_clk[0]`` only while
+``rx_clk0`` is low.
+
+Checks
+^^^^^^
+
+While a reset is held the test checks the outputs that ``spec.rst`` names
+for it:
+
+=================  ==========================================================
+Disturbance        Checked while it lasts
+=================  ==========================================================
+``rst``            ``s_apb_pready`` low in every cycle, and from the first
+                   edge that takes the reset ``m_ffw_valid`` low and every
+                   TX MII output Idle
+``rx_rst[0]``      ``m_rx`` of port 0 Idle from the first edge that takes
+                   the reset, no RX_SEEN increment of port 0 from 8 core
+                   cycles after it, and the RX pass-through 2 cycles after
+                   the release
+``hrst``           No ``ph_sample`` from 1 us after the reset, and
+                   ``ph_ok`` low within 8 us
+RX clock stop      ``stopped`` 66 to 69 core cycles after the last RX edge
+                   and ``PORT_STS`` showing it
+=================  ==========================================================
+
+When a reset ends, the firmware starts a read of ``ID`` with its setup phase
+in the first core cycle after the release (the cycle in which ``rst`` is
+released, for the core reset). It then reads ``GEN`` and ``COMMIT_STS``,
+writes ``OFS_GATE`` and reads it back. After the core reset it also expects
+``SERVO_STS``, ``GEN`` and ``COMMIT_STS`` to read zero.
+
+Every RX record is compared with the slave's own TOD at the RX edge that
+took its SOF word. The plant samples ``m_tod`` 40 ps before and after that
+edge, and adds the lane offset and subtracts the ``RX_LAT`` that was active
+for the record. A record with a valid phase must lie within 200 ps of that
+value and a coarse record within 4 ns, which is one and a half cycles. When
+a core edge falls between the two samples, either cycle is accepted. A
+timestamp that has moved to another frame is at least 28 ns off, so it
+fails this check whatever the state of the loops.
+
+Once the servo is back in phase lock with ``locked``, ``aligned``,
+``ref_ok`` and ``PORT_STS.phase_ok`` set, the records of later frames are
+scored against master time with the targets of the lock tests. The step test
+scores only the frames before its first step, because each step leaves the
+TOD 1 us away from master time. Every disturbance except the core reset must
+be recovered within 400 us without any command. The core reset allows
+900 us, which includes the new configuration and TOD acquisition.
+
+At the end, every Sync must have exactly one record except in these cases:
+
+* a Sync whose SOF word arrives while ``rx_rst[0]`` is high or the clock is
+  stopped, or whose frame is cut by either, has none;
+* a Sync that ends within 200 ns before an RX reset or a clock stop may
+  have lost its record;
+* a Sync or Delay_Req within 3 us before or 1 us after a core reset may
+  have lost its record, because the record FIFOs are cleared.
+
+The counters of port 0 must satisfy seen = read + waiting + dropped in both
+directions, with READ equal to the records read since the last core reset
+and nothing dropped. RX_ORPHAN must stay zero, since a reset discards its
+items and results without counting them. A clock stop cuts exactly one
+frame, which must be counted once as BAD_FCS or ABORT. After the core reset
+one orphan is allowed, for a frame whose SOF item falls in the flush and
+whose result does not.
+
+In the step test, every offset on ``ofs_valid`` is compared with the TOD
+error that the plant measured at the SOF edge of the latest Sync, and must be
+within 100 ps of it. The first offset after each step must differ from the
+last one before it by the step, within 100 ps. ``step_valid`` must come in
+cycle E + 1 of the epoch that applies the step.
+
+Outcome
+^^^^^^^
+
+The wall times were measured with two simulations running side by side on a
+shared machine with a load average of 4 to 11.
+
+=================  =========  =====  ==========================================
+Test               Simulated  Wall   Result
+                   (us)       (s)
+=================  =========  =====  ==========================================
+``reset_core``     898        69     Pass. Locked and aligned 412 us after
+                                     the release.
+``reset_rx``       601        46     Fails. One RX_ORPHAN is counted about
+                                     50 ns after the RX reset inside a Sync
+                                     ends. Every record is correct.
+``reset_helper``   682        56     Pass. Phase valid again 12.9 us after
+                                     the release, locked and aligned after
+                                     170 us.
+``rx_clock_stop``  891        72     Fails, see below.
+``step_epoch``     887        68     Pass. Every Sync arrived in the cycle it
+                                     was aimed at, and all 64 offsets match
+                                     the plant.
+=================  =========  =====  ==========================================
+
+In ``rx_clock_stop`` the stop itself is reported after 67 core cycles and the
+cut frame is counted as ABORT. After the restart, ``ref_ok`` stays low for
+more than 60 us with ``fdet`` reading -1953 ppm. Between 85 us and 130 us
+after the restart, seven records without the coarse flag are 380 ps to
+690 ps away from the slave TOD, the servo leaves lock and drives the core
+clock 12.6 ppm off, and lock and alignment return only after more than
+400 us.
+
+Plant loopback
+~~~~~~~~~~~~~~
+
+``dv/tb/tb_plant.sv`` checks the plant against itself without the design. It
+checks the oscillator's frequency free-running and under two FFW values, the
+``hclk`` to ``clk`` edge ratio, the ``rx_clk`` edges against the master's
+edges plus the fiber and PHY delays (mean and rms jitter), the master's t1 and
+t4 against an independent monitor, and the Delay_Req truth against the launch
+edges. You build it with the plant files only:
+
+.. code-block:: text
+
+   verilator --binary --timing --timescale 1fs/1fs --top-module tb_plant \
+     dv/tb/mto_tb_pkg.sv dv/tb/mto_tb_osc.sv dv/tb/mto_tb_master.sv \
+     dv/tb/tb_plant.sv
+
+Line-rate and merge tests
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests in ``dv/tb/tb_burst_tests.svh`` drive every port of a multi-port
+build from the testbench. A test name that starts with ``linerate`` or
+``merge`` selects them. They start like the lock tests, except that the
+firmware also programs ``RX_LAT`` and ``TX_LAT`` of every port with the PHY
+model's values. The firmware acquires the time and waits for the aligned
+status before it sends anything, unless ``+LOCKED=0`` is given, in which case
+it presets the TOD and judges only the identity and number of the records.
+Ports 1 and up receive the master's recovered clock unless a test gives them
+their own.
+
+Traffic
+^^^^^^^
+
+Each port and direction gets a continuous XGMII lane stream. A frame follows
+at least 9 idle octets after the previous terminate and starts on the next
+lane 0 or 4, so back-to-back 64-octet frames arrive every 84 octets (10.5
+cycles), which is the 25GbE line rate. Both start lanes occur because the
+frame lengths vary. Before every event frame the generator adds other frames,
+each with a probability of 30 % (``+OTHER_PCT``), so about 0.43 other frames
+come with each event frame.
+
+==============  ==============================================================
+Frame           Content
+==============  ==============================================================
+Event           Sync or Delay_Req, in both directions. Each gives one record.
+General         Follow_Up or Delay_Resp on UDP port 320 or EtherType 0x88F7.
+                It gives no record and counts ``RX_GENERAL`` on receive.
+Other           EtherType 0x88B5, or UDP to port 5000, with 46 to 125 octets
+                of payload. It gives no record.
+==============  ==============================================================
+
+Every frame is plain Ethernet (40 %), IPv4 (30 %) or IPv6 (30 %), with zero,
+one or two VLAN tags (0x88A8 outside 0x8100). IPv4 headers have IHL 5 in one
+case out of three and 6 to 15 (NOP options) otherwise, with a correct header
+checksum. PTP messages carry a random domainNumber other than ``DOMAIN``, so
+the exchange ignores them, and a unique sequenceId from 0x8000 upwards, so
+each record names its frame. An event frame over plain Ethernet without tags
+is 64 octets long.
+
+The line-rate tests stop the master and the firmware's MAC, wait 20 us, and
+then drive port 0 as well. The merge test leaves port 0 to the master.
+
+The true timestamp point of an RX frame is the nominal time (without jitter)
+of the ``rx_clk`` edge that samples its SOF word, minus the RX PHY latency,
+plus 0.32 ns per lane. The edge times come from the master's clock or from a
+port's own clock. A monitor on the ``m_tx`` bus of every port takes the
+``clk`` edge that launches each SOF word and adds the TX PHY latency and the
+lane, as the master does on port 0.
+
+Record drain and burst length
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The firmware of these tests reads at the full APB rate: each transfer takes
+two cycles and the next setup phase follows the access phase at once. It
+visits the 2P record FIFOs in turn, reads word 0 and, when the present bit is
+set, words 1 to 3, so it takes at most one record from each FIFO per round. A
+record costs four words, so the block can deliver one record every 8 cycles
+in all.
+
+With F FIFOs receiving event frames every t cycles each, each FIFO is served
+once every 8F cycles while all of them hold records, and its level grows by
+1 - t / (8F) for each frame. A burst of B event frames per FIFO therefore
+fits in a FIFO of depth D when
+
+.. code-block:: text
+
+   B <= D / (1 - t / (8F))        for t < 8F
+
+For minimum-size frames at line rate (t = 10.5) on every port in both
+directions (F = 2P) this gives the following lossless burst lengths.
+
+=============  =====  =====  =====  =====
+Build          D = 8  16     32     64
+=============  =====  =====  =====  =====
+P = 1          23     46     93     186
+P = 4          9      19     38     76
+P = 8          8      17     34     69
+=============  =====  =====  =====  =====
+
+``linerate_lossless`` sends B = D + floor(D x r / (1 - r)) - 1 event frames
+per FIFO with r = 10 / (16P), but never fewer than D, and reads during the
+burst. This is 17 frames at P = 4 and D = 16. ``+BURST`` sets B directly.
+
+``linerate_overflow`` sends 2D + 5 event frames per FIFO and reads nothing
+until the burst has ended. Every FIFO then holds exactly its first D records,
+and each of the other D + 5 records is dropped and counted.
+
+Merge test
+^^^^^^^^^^
+
+The merge test puts the reference port's RX edges on the core clock edges.
+At time zero it sets the master's clock phase so that, once the TOD is
+aligned, the RX edges of port 0 fall on core edges (``+EDGE_FS`` moves them
+by the given lag). The master sends a Sync every 256 cycles, and ports 2 and
+up, which share the master's clock, receive an event frame about every 70
+words. Port 1 runs on its own clock, 25 ppm fast (``+PORT_PPM``), so its phase
+passes through the whole cycle every 102 us.
+
+After alignment the reference clock is held for 100 us (``+HOLD_US``). It then
+moves by +40 ps, -40 ps and back to zero (``+SWEEP_PS``) at 0.4 ps per us
+(``+SWEEP_RATE``, in fs per us), which the alignment follows at about 1 ps
+per epoch. The firmware drains every FIFO and polls ``SERVO_STS`` during the
+sweep.
+
+Checks
+^^^^^^
+
+=============================  ==============================================
+Check                          Target
+=============================  ==============================================
+Records                        Each event frame gives exactly one record (in
+                               the overflow test, exactly the first D of each
+                               FIFO). No record is unknown, duplicated, or
+                               has a wrong messageType, domainNumber or
+                               present bit. No frame other than an event
+                               frame gives a record.
+Timestamps (when aligned)      Against the true timestamp point, 99.9 %
+                               within ±50 ps and none beyond ±200 ps, no
+                               coarse RX record
+Counters                       For every port and direction seen = read +
+                               waiting + dropped, and the changes of seen,
+                               dropped and read over the burst equal the
+                               frames sent, the expected drops and the
+                               records read. Error and orphan counters stay
+                               unchanged, and ``RX_GENERAL`` rises by the
+                               general messages sent.
+Overflow status                ``IRQ_FIFO_STATUS`` overflow bits set for
+                               exactly the FIFOs that dropped
+Pass-through                   ``m_rx`` equals ``s_rx`` 2 cycles earlier and
+                               ``m_tx`` equals ``s_tx`` 13 cycles earlier on
+                               every port, and every frame leaves ``m_tx``
+                               on its own start lane
+Drain                          Every FIFO empty within 200 us of the end of
+                               the burst
+Merge coverage                 At least 100 RX edges on the reference clock
+                               within 10 ps of a core edge, and port 1 SOF
+                               edges in every tenth of the core cycle
+Loop status (merge)            No loss of lock or alignment during the sweep
+=============================  ==============================================
+
+Tests
+^^^^^
+
+The CI list holds the tests at P = 4, N = 10 and D = 16. The list
+``dv/tests/long_tests.txt`` has the same format and holds the merge test at
+N = 14 and the lock and line-rate tests at both ends of each parameter range.
+The ``apbgap`` tests and the merge tests read with an idle cycle after every
+transfer, as the firmware of the lock tests does.
+
+=============================  ===========  ===================================
+Test                           Build        Plant and firmware
+=============================  ===========  ===================================
+``linerate_lossless``          P4_N10_D16   Burst read during it, aligned
+``linerate_overflow``          P4_N10_D16   Burst of 2D + 5 read after it, TOD
+                                            preset
+``linerate_lossless_apbgap``   P4_N10_D16   As ``linerate_lossless``, three
+                                            cycles per transfer
+``linerate_overflow_apbgap``   P4_N10_D16   As ``linerate_overflow``, three
+                                            cycles per transfer
+``merge_edge_n10``             P4_N10_D16   Reference on the core edge, 500 us
+                                            with the sweep
+``merge_edge_n14``             P4_N14_D16   Same at N = 14, ±10 ps at 0.05 ps
+                                            per us
+=============================  ===========  ===================================
+
+===================  ========  ================================================
+Plusarg              Default   Meaning
+===================  ========  ================================================
+``+LOCKED``          1         Wait for alignment and score the timestamps
+``+BURST``           derived   Event frames per FIFO
+``+OVERFLOW``        0         Read the FIFOs only after the burst
+``+OTHER_PCT``       30        Chance of another frame before each event frame
+``+MIN_GAP``         9         Minimum idle octets between frames
+``+APB_GAP``         0         Leave an idle cycle after every APB transfer
+``+EDGE_FS``         0         Lag of the reference RX edges behind the core
+                               edges once aligned, in fs
+``+PORT_PPM``        25        Frequency offset of port 1's own clock
+``+HOLD_US``         100       Time on the edge before the sweep
+``+SWEEP_PS``        40        Sweep amplitude
+``+SWEEP_RATE``      400       Sweep rate in fs per us
+``+MEAS_US``         500       Length of the merge measurement
+===================  ========  ================================================
+
+Results
+^^^^^^^
+
+The wall times were measured with about ten other simulations and builds
+running on the 8-core machine. Timestamp errors are mean, minimum and maximum
+in ps.
+
+===============================  =========  =====  ==============================
+Test                             Simulated  Wall   Result
+===============================  =========  =====  ==============================
+``linerate_lossless``            540 us     99 s   Fails, see below
+``linerate_overflow``            258 us     63 s   Fails, see below
+``linerate_lossless_apbgap``     344 us     74 s   Passes. 136 records, peak
+                                                   level 15 of 16. RX 19.5,
+                                                   18.9, 20.2. TX 18.4, 17.9,
+                                                   18.9.
+``linerate_overflow_apbgap``     62 us      19 s   Passes. Every FIFO saw 37,
+                                                   dropped 21 and kept its first
+                                                   16.
+``merge_edge_n10``               818 us     153 s  Passes. Reference clock: 4453
+                                                   records, 0.3, -14.5, 12.0
+                                                   (5.3 rms), 1042 edges within
+                                                   10 ps of a core edge. Port 1:
+                                                   1864 records, 1.2, -12.5,
+                                                   14.4 (5.8 rms). No loss of
+                                                   lock or alignment.
+``lock_p20_2step_p1_n10_d8``     3583 us    538 s  Passes. Aligned after 302 us.
+                                                   RX 0.2, -7.3, 15.5. TX 0.2,
+                                                   -4.4, 12.0.
+``linerate_p1_n10_d8``           539 us     136 s  Fails, see below
+``linerate_p1_n10_d8_apbgap``    342 us     103 s  Passes. 20 records per FIFO,
+                                                   peak level 7 of 8. RX 18.8,
+                                                   17.1, 19.6. TX 17.3, 16.8,
+                                                   17.8.
+``linerate_p8_n10_d64``          543 us     82 s   Fails, see below
+``linerate_p8_n10_d64_apbgap``   377 us     64 s   Passes. 68 records per FIFO,
+                                                   peak level 62 of 64. RX 15.1,
+                                                   13.5, 17.3. TX 14.7, 13.6,
+                                                   16.3.
+===============================  =========  =====  ==============================
+
+With back-to-back transfers only the first transfer after an idle cycle
+reads its register and takes effect. Every transfer whose setup phase follows
+an access phase at once returns wrong data, and a read of word 3 in such a
+transfer does not pop the record. The firmware therefore sees the present bit
+only in the FIFO it reads first in each round (port 0 RX), reads that head
+record again and again, and ``RX_READ`` and ``TX_READ`` stay at zero. In
+``linerate_lossless`` every FIFO fills to 16 and drops one record, and no FIFO
+is emptied within 200 us. The counters of the overflow test are still exact
+(37 seen, 21 dropped, 16 waiting in every FIFO). This points to the APB
+completer in ``mto_regs``.
+
+Mutation testing
+----------------
+
+Mutation testing measures whether the unit testbenches notice real faults in
+the RTL. A mutant is a deliberate one-line fault. It is applied to a copy of
+the tree under ``build/mutants`` and never to ``rtl/``. The table
+``dv/mutants/mutants.csv`` holds 30 mutants, 15 on control lines and 15 on
+data lines. The table is committed before any mutant is run, and the runs
+fill in only its ``result`` column.
+
+Drawing mutants
+~~~~~~~~~~~~~~~
+
+``python3 scripts/mutants.py draw`` lists every line of the committed RTL
+(``rtl/*.v`` and ``rtl/common/*.v`` without ``mto_top.v``) that one of the
+operators below can change. Comments, blank lines, declarations without an
+assignment, parameter values and ``for`` headers are skipped. A line is a
+control line when it is an ``if`` or ``case`` condition, when it assigns a
+valid, ready, enable, state, reset or similar flag, or when its right-hand
+side is purely logical. Every other line is a data line.
+
+The list is shuffled once by ``shuf`` with a random source made from the seed
+(1588), and lines are taken in that order until each class has 15 rows. Each
+row gets an operator from the fixed list of its class, applied where it
+first fits on the line. Operators other than ``slice`` leave bit selects and
+replication counts alone.
+
+==========  ==============================================  ===============
+Operator    Change                                          Class
+==========  ==============================================  ===============
+``eq``      ``==`` becomes ``!=``                           control
+``ne``      ``!=`` becomes ``==``                           control
+``lt``      ``<`` becomes ``<=``                            control
+``le``      ``<=`` becomes ``<``                            control
+``gt``      ``>`` becomes ``>=``                            control
+``ge``      ``>=`` becomes ``>``                            control
+``and``     ``&&`` becomes ``||``                           control
+``or``      ``||`` becomes ``&&``                           control
+``not``     The first ``!`` or ``~`` is dropped             control, data
+``bit``     ``1'b0`` and ``1'b1`` are swapped               control, data
+``mux``     The two arms of a ``?:`` are swapped            control, data
+``add``     ``+`` becomes ``-``                             data
+``sub``     ``-`` becomes ``+``                             data
+``const``   The first constant is increased by one          data
+``slice``   The first numeric bit select moves by one bit   data
+==========  ==============================================  ===============
+
+A row leaves the table only when its copy does not build or its line is gone
+from the file. A later draw adds rows in the same shuffled order until each
+class has 15 rows again, and it never changes existing rows.
+
+====================  ========================================================
+Column                Content
+====================  ========================================================
+``id``                Row name, ``M01`` upwards
+``unit``              Unit that owns the file (``common`` for ``rtl/common``)
+``file``, ``line``    RTL file and line number at the draw
+``class``             ``control`` or ``data``
+``operator``          Operator from the table above
+``old``, ``new``      The whole line before and after the change
+``test``              Unit test target that must catch the mutant
+``plusargs``          Plusargs added to the test's ``RUNFLAGS``
+``disposition``       Proof or waiver of a survivor, empty otherwise
+``result``            Result of the last run
+====================  ========================================================
+
+Running mutants
+~~~~~~~~~~~~~~~
+
+You run every row with ``make mutants``, or chosen rows with
+``python3 scripts/mutants.py run M03 M17``. The run works as follows:
+
+1. It copies ``rtl/``, ``dv/``, ``scripts/`` and ``Makefile`` into
+   ``build/mutants/base``. Every mutant copy is made from this snapshot, so
+   edits made to the tree during a run do not reach it.
+2. It runs each test named by the rows on the snapshot. The rows of a unit
+   run only once its test passes unmutated, and otherwise they are reported
+   as waiting.
+3. For each row it copies the snapshot to ``build/mutants/<id>``, replaces
+   the line and checks with ``diff -r`` that the copy differs from the
+   snapshot in that line alone. A line that has moved is found by its old
+   text, nearest to the recorded line number.
+4. It runs ``make <test>`` in the copy with the row's plusargs and records
+   the result in the table.
+
+Four rows run at a time (``--jobs`` changes this). The run prints a line for
+every test and row, and it exits non-zero while any survivor has neither a
+proof nor a waiver.
+
+============  ===============================================================
+Result        Meaning
+============  ===============================================================
+``killed``    The test failed on the mutant through a check, an assertion or
+              the cycle watchdog, after it passed unmutated
+``survived``  The test passed on the mutant
+``no-build``  The copy did not build, which is not a kill
+``timeout``   The test ran past four times its unmutated time (at least
+              900 s), which is not a kill
+``gone``      The old text is no longer in the file
+============  ===============================================================
+
+The DDMTD rows run ``unit-ddmtd`` with ``+short``, which ends the testbench
+after the stopped-clock check at cycle 455000, about a third of the full run,
+with its final checks on stopped flags, Gray codes and merged timestamps.
+Without the plusarg the testbench runs as before.
+
+Survivors
+~~~~~~~~~
+
+A survivor gets a new check in its unit testbench or an equivalence proof.
+At most two rows can be waived, each with its reason in the ``disposition``
+column. A proof is an eqy configuration ``dv/mutants/<id>.eqy`` with a
+disposition that starts with ``equivalent``. The run starts eqy in the
+mutant copy whenever such a row survives, with the snapshot as gold and the
+copy as gate, and the row counts as open if the proof fails.
+
+A mutant that only changes what a register holds at reset cannot be proved
+with matched registers, because the registers differ right after reset. Its
+proof leaves the affected registers unmatched, sets their init values on
+each side to that side's reset values, and uses PDR (``abc pdr``) on the
+partitions that the SAT strategy cannot prove. The init values stand for a
+design that is reset before use, and ``rst`` stays a free input afterwards.
+Each of these proofs was checked against a non-equivalent variant of the
+mutant, which eqy rejects.
+
+The survivors of the first draw were handled as follows.
+
+=====  ==============================  =======================================
+Row    Line                            Disposition
+=====  ==============================  =======================================
+M01    ``mto_servo.v`` 184             Equivalent, proved with PDR
+M02    ``mto_exch_diff.v`` 76          Killed by the ``tb_exch`` case with
+                                       nanoseconds fields above 2^31
+M06    ``mto_ddmtd_tracker.v`` 167     Equivalent, proved with PDR
+M12    ``mto_exch_diff.v`` 54          Killed by the ``tb_exch`` case that
+                                       moves a generation change across
+                                       every pipeline stage
+M15    ``mto_tod_pulse.v`` 54          Equivalent, proved with PDR
+M17    ``mto_ddmtd_tracker.v`` 100     Equivalent, proved with SAT
+M18    ``mto_exch_chan.v`` 89          Killed by the same generation change
+                                       case as M12
+M19    ``mto_exch_gate.v`` 253         Equivalent, proved with PDR
+M27    ``mto_servo.v`` 560             Waived, see the table
+M29    ``mto_ram_1r1w.v`` 65           Equivalent, proved with SAT for the
+                                       123-bit, 64-entry record FIFO
+=====  ==============================  =======================================
+
+Reference model
+---------------
+
+The reference model is the SystemVerilog package ``mto_model_pkg`` in
+``dv/model``. It is written from ``spec.rst`` alone and gives, for identical
+inputs, the same bits as the design. You compile it by adding
+``-f dv/model/model.f`` to your file list and use it with ``import
+mto_model_pkg::*;``. Expected values in the unit testbenches come from this
+package or from hand-computed cases, never from the design.
+
+=====================  =====================================================
+Part                   Contents
+=====================  =====================================================
+Fixed-point helpers    ``rsh``, ``gain``, ``sat`` and ``clamp`` as defined
+                       in the specification, computed on 128 bits.
+                       ``mk_gain`` packs a gain register and ``gain_real``
+                       returns its value.
+Timestamps             ``ts_t`` (94 bits) and ``tod_t`` (48-bit fraction).
+                       ``ts_add``, ``ts_sub`` and ``ts_diff`` carry and
+                       borrow across the second. ``lane_offset``,
+                       ``rx_timestamp``, ``tx_timestamp``,
+                       ``merge_timestamp`` and ``tod_residue`` follow the
+                       conventions of the specification. ``ts_to_real``,
+                       ``ts_diff_real`` and ``real_to_ts`` convert to and from
+                       seconds.
+Frames                 ``parse_frame`` takes a frame from the destination
+                       address to the FCS, its start lane and its error flags
+                       and returns the ``MTO_PR`` bundle, the status,
+                       ``fcs_ok`` and ``hdr_off``. ``ptp_message``,
+                       ``eth_frame``, ``ipv4_frame``, ``ipv6_frame`` and
+                       ``frame_to_mii`` build stimulus.
+Exchange               ``exch_model``, stepped once per ``clk`` cycle.
+Servo                  ``servo_model``, stepped once per epoch, and
+                       ``ffw_port_model``, stepped once per cycle.
+Floating point         ``loop_float``, the frequency and time loops without
+                       quantization, limits or saturation.
+=====================  =====================================================
+
+Exchange model
+~~~~~~~~~~~~~~
+
+Call ``tick`` once per cycle with the active configuration, the ``reseed``
+input and the records of that cycle. Afterwards ``out`` holds the outputs the
+design must show in the next cycle. Every result is scheduled at the latency
+of the specification's timing table, so a generation or reference change
+drops exactly the results that are due after it. ``mpd_f`` takes its new value
+14 cycles after the completing record and ``sts_mpd`` follows ``mpd_f`` one
+cycle later in every cycle, so a change that drops the filter update also
+leaves ``sts_mpd`` unchanged, and one that comes after the update does not
+hide it.
+
+Servo model
+~~~~~~~~~~~
+
+Call ``step`` once per epoch with the reference port's inputs of the epoch
+cycle, the newest ``fdet`` and offset of the epoch window, whether the
+reference port pulsed ``ph_sample`` in the window, and the active bank of the
+cycle after the epoch (``exch_timeout`` included). The returned outputs belong
+to cycle E + 64. ``ffw_port_model.tick`` takes the ``m_ffw_ready`` and ``ffw``
+of a cycle and gives ``m_ffw_valid`` and ``m_ffw_data`` of the next one. Flags
+such as ``hit_ffw_dmax``, ``held_i_f`` and ``held_i_t`` tell you which limits
+the last update reached, so a test can prove that it exercised them.
+``did_hold_enter`` and ``did_hold_exit`` mark the holdover transitions, and
+``lost_ref``, ``lost_ph`` and ``lost_ofs`` give the loss causes judged by the
+last update. The holdover targets are kept in ``ffw_avg`` and ``trim_avg``,
+and the gap counts in ``ph_gap`` and ``ofs_gap``.
+
+Readings of the specification
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Where the specification leaves a choice, the model takes the following
+reading.
+
+=======================================  ====================================
+Text                                     Reading in the model
+=======================================  ====================================
+"Every update other than a               A hold (no ``ref_ok``, no
+phase-locked update clears ``locked``"   ``ph_ok`` in PLL, no new ``fdet``
+                                         in FLL) counts as an update, so it
+                                         clears ``locked``, ``aligned`` and
+                                         both counts.
+Status outputs outside a phase-locked    ``sts_phase_err`` keeps the e of
+update                                   the last phase-locked update, even
+                                         across a change to FREE.
+``gain()`` with a negative shift         The product is shifted exactly and
+                                         then saturated to 64 bits, with no
+                                         wrap at 96 bits.
+Shorter than its messageType needs       The bytes between the PTP header
+                                         and the FCS are counted. Message
+                                         types other than Sync, Delay_Req,
+                                         Follow_Up and Delay_Resp need the
+                                         34-byte header only.
+IPv4 and IPv6 headers                    The version nibble and the length
+                                         fields are not checked. IPv6 must
+                                         carry UDP directly (no extension
+                                         headers).
+FFW output "counting a transfer in the   When a transfer happens in cycle c,
+present cycle"                           the value offered in cycle c + 1 is
+                                         compared with the data of that
+                                         transfer.
+=======================================  ====================================
+
+Unit testbenches
+~~~~~~~~~~~~~~~~
+
+Both testbenches compare every output in every cycle with the model and
+print each mismatch with the value seen and the value expected. A test fails
+when any of its cycles differs, and the testbench then ends with ``$fatal``. Run them with ``make unit-servo`` and ``make
+unit-exchm``. ``tb_exchm`` also accepts ``+seed=N`` to run one random stream
+alone and ``+trace`` to print the model's delay decisions.
+
+==========  ===============================================================
+Testbench   Stimulus
+==========  ===============================================================
+tb_servo    ``mto_servo`` with four ports and N = 10. A phase plant
+            integrates the accepted FFW against a reference frequency, so
+            the loop closes through the design. Directed tests cover the
+            free state, FLL acquisition from +20 and -20 ppm with ``ph_ok``
+            held low for five epochs, handover, a phase step and a
+            frequency ramp, lock hysteresis, ``m_ffw_ready`` held low for
+            six epochs, loss of link, ``stopped``, ``in_range`` and
+            ``ph_ok``, alignment with a residue plant, the time loop with
+            an offset plant and a trim clamp, the FFW range and rate limits
+            and disabling the servo. One holdover test per loss cause
+            (link, ``stopped``, ``in_range``, missing ``ph_sample`` and
+            the exchange timeout) checks the cycle of entry against the
+            specification's rule, the FFW steps against a tight
+            ``FFW_DMAX`` committed with the loss, the frozen trim, the exit
+            to FLL with its ``exch_reseed`` pulse and the lock that
+            follows. Three random runs of 300 epochs change every input at
+            any cycle, including the epoch cycle and the cycles next to it,
+            and commit random banks with gain shifts from -32 to 63 and
+            ``EXCH_TIMEOUT`` from 0 to 6.
+tb_exchm    ``mto_exch`` with four ports and the reference on port 1.
+            Directed tests check hand-computed offsets and delays, two-step
+            Syncs across a second boundary, offsets beyond two seconds in
+            both directions, gap, stale and filtered counts (with the
+            backlog), both gates with re-seeding, a generation change with
+            work in flight and the re-seed pulse at n + 11 and n + 12.
+            Twenty-four random streams of 100,000 cycles mix one-step and
+            two-step Syncs, Delay_Req and Delay_Resp, stale, gapped and
+            filtered messages, outliers, offsets beyond two seconds,
+            seconds boundaries, junk on every port, re-seed pulses and
+            changes of generation, reference port, gates and filter.
+==========  ===============================================================
+
+Comparison with the floating-point loop
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+After lock, ``tb_servo`` sets ``FREQ_KP`` to 33 x 2^-1 and ``FREQ_KI`` to
+3 x 2^-2, so both products are rounded, copies ``sp``, ``I_f`` and the FFW
+into ``loop_float`` and then applies a phase step of 1/32 cycle, and in a
+second test a frequency step of 2 ppm. For 100 epochs the floating-point loop
+is driven with the same phase samples as the design, so e is the same integer
+in both. Each ``gain()`` with a positive shift rounds half up, which moves the
+result by at most 1/2 LSB. The proportional term therefore differs by at most
+1/2 and the integrator by at most k/2 after k updates, and the FFW of update k
+must lie within (k + 1)/2 LSB (2^-48) of the floating-point value. The test
+also fails if the range or rate limit was reached, because the floating-point
+loop has none.
+
+Results
+~~~~~~~
+
+==========  ==============================  ================================
+Testbench   Last line                       Notes
+==========  ==============================  ================================
+tb_servo    ``tb_servo: 107 passed, 0       Worst float difference 16.25
+            failed``                        LSB after the step and 11 LSB
+                                            after the ramp, against bounds
+                                            that reach 50.5 LSB. Every loss
+                                            cause enters holdover in the
+                                            expected cycle, and the random
+                                            runs enter holdover 20 times
+                                            and leave it 17 times
+tb_exchm    ``tb_exchm: 122 passed, 1       Every directed and random test
+            failed``                        matches the model, with about
+                                            40,000 offsets and 6,000 delay
+                                            samples over 2.4 million random
+                                            cycles. The failing check is the
+                                            hand-computed carry case, whose
+                                            expected value 11,000,000,000
+                                            was written as a 32-bit
+                                            constant. The constant is now 64
+                                            bits wide, and that case has not
+                                            been run again since.
+==========  ==============================  ================================
