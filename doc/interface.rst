@@ -231,8 +231,6 @@ Bits   Field            Set in every cycle in which
 =====  ===============  =====================================================
 
 Bits of ports at or above ``NUM_PORTS`` read as zero and ignore writes.
-Holdover is not entered by the servo in this release, so ``holdover`` and
-``holdover_exit`` stay clear until it is.
 
 Most sources are events that last one cycle. ``ref_range``, ``rx_nonempty``
 and ``tx_nonempty`` are levels. Because a set and a clear of the same bit in
