@@ -1382,6 +1382,46 @@ Time loop (o in 2^-16 ns)::
 ``I_t`` takes ``t_try``, except that it keeps its value when k_t < 0 and
 t_try > A_t, or k_t > 0 and t_try < -A_t.
 
+Gain changes
+^^^^^^^^^^^^
+
+A change of ``FREQ_KP`` is bumpless. The servo keeps the error and the gain
+behind the proportional term of the present FFW:
+
+=========  =========  ==================================================
+Register   Width      Meaning
+=========  =========  ==================================================
+``e_p``    32 signed  e of the last phase-locked update, 2^-32 cycles
+``kp_p``   23         ``FREQ_KP`` of the last phase-locked update
+=========  =========  ==================================================
+
+Both clear at reset and when ``servo_en`` is clear. A handover sets ``e_p``
+to zero and ``kp_p`` to ``FREQ_KP``, because ``I_f`` then equals the FFW. A
+phase-locked update sets them to its own e and ``FREQ_KP``. Other updates
+leave them alone.
+
+Every phase-locked update first moves the proportional difference into
+``I_f`` and then forms ``i_try`` from the new value::
+
+   d_f = sat64(gain(kp_p, e_p) - gain(FREQ_KP, e_p))
+   I_f = sat64(I_f + d_f)
+
+This ``I_f`` is also the value kept when the integration is held. Because the
+update of epoch E uses the active bank of cycle E + 1, the transfer is made
+by the first phase-locked update after a commit that changed ``FREQ_KP``
+(``commit_applied`` in cycle E + 1), and d_f is zero while ``FREQ_KP`` stays
+the same. When e equals the ``e_p`` of the previous update, ``ffw_raw`` is
+exactly the value the old gain would have given, so the FFW moves only by
+k_f at the commit epoch, and not at all when k_f is zero. The FFW limits and
+the saturation of ``I_f`` still apply.
+
+A commit made in FLL or in holdover has no effect, because the servo returns
+to PLL only through a handover, which clears ``e_p``. A change of
+``FREQ_KI`` needs no transfer, because it acts only on the next k_f. A change
+of ``TIME_KP`` or ``TIME_KI`` leaves ``I_t`` and ``trim`` unchanged, and the
+new gains are used from the next new offset, which can be the offset of the
+commit epoch itself.
+
 Lock status
 ^^^^^^^^^^^
 

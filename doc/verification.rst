@@ -618,6 +618,9 @@ Test                             Simulated  Wall   Result
                                                    peak level 7 of 8. RX 18.8,
                                                    17.1, 19.6. TX 17.3, 16.8,
                                                    17.8.
+``lock_p20_2step_p8_n10_d64``    3583 us    514 s  Passes. Aligned after 304 us.
+                                                   RX 0.1, -7.5, 13.7. TX 0.2,
+                                                   -5.4, 11.7.
 ``linerate_p8_n10_d64``          543 us     82 s   Fails, see below
 ``linerate_p8_n10_d64_apbgap``   377 us     64 s   Passes. 68 records per FIFO,
                                                    peak level 62 of 64. RX 15.1,
@@ -848,7 +851,9 @@ the last update reached, so a test can prove that it exercised them.
 ``did_hold_enter`` and ``did_hold_exit`` mark the holdover transitions, and
 ``lost_ref``, ``lost_ph`` and ``lost_ofs`` give the loss causes judged by the
 last update. The holdover targets are kept in ``ffw_avg`` and ``trim_avg``,
-and the gap counts in ``ph_gap`` and ``ofs_gap``.
+and the gap counts in ``ph_gap`` and ``ofs_gap``. ``e_p`` and ``kp_p`` hold the
+error and ``FREQ_KP`` behind the present proportional term, and ``moved_i_f``
+is set when the last update moved a ``FREQ_KP`` change into ``I_f``.
 
 Readings of the specification
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -912,7 +917,16 @@ tb_servo    ``mto_servo`` with four ports and N = 10. A phase plant
             specification's rule, the FFW steps against a tight
             ``FFW_DMAX`` committed with the loss, the frozen trim, the exit
             to FLL with its ``exch_reseed`` pulse and the lock that
-            follows. Three random runs of 300 epochs change every input at
+            follows. The gain change tests hold the phase input at a
+            constant error while locked and change ``FREQ_KP``. With
+            ``FREQ_KI`` at zero the FFW at the commit epoch must equal the
+            FFW before it within 1 LSB, and with ``FREQ_KI`` set the FFW
+            step across the commit must equal k_f within 1 LSB. A
+            ``FREQ_KP`` commit in FLL and in holdover must move nothing
+            into ``I_f`` up to the following lock, and a ``TIME_KP`` and
+            ``TIME_KI`` commit in an epoch without a new offset must leave
+            ``trim`` and ``I_t`` unchanged. Three random runs of 300 epochs
+            change every input at
             any cycle, including the epoch cycle and the cycles next to it,
             and commit random banks with gain shifts from -32 to 63 and
             ``EXCH_TIMEOUT`` from 0 to 6.
@@ -950,14 +964,16 @@ Results
 ==========  ==============================  ================================
 Testbench   Last line                       Notes
 ==========  ==============================  ================================
-tb_servo    ``tb_servo: 107 passed, 0       Worst float difference 16.25
-            failed``                        LSB after the step and 11 LSB
+tb_servo    ``tb_servo: 129 passed, 0       Worst float difference 13.25
+            failed``                        LSB after the step and 10 LSB
                                             after the ramp, against bounds
                                             that reach 50.5 LSB. Every loss
                                             cause enters holdover in the
                                             expected cycle, and the random
                                             runs enter holdover 20 times
-                                            and leave it 17 times
+                                            and leave it 12 times. The FFW
+                                            holds exactly at a ``FREQ_KP``
+                                            commit
 tb_exchm    ``tb_exchm: 122 passed, 1       Every directed and random test
             failed``                        matches the model, with about
                                             40,000 offsets and 6,000 delay

@@ -31,7 +31,7 @@ module mto_servo #(
     input wire [           31:0] cfg_align_thr,
     input wire [           31:0] cfg_unalign_thr,
     input wire [           15:0] cfg_exch_timeout,
-    // Used by reconfiguration, which is not part of this release
+    // Not needed, because a FREQ_KP change is found against the kept gain
     /* verilator lint_off UNUSEDSIGNAL */
     input wire                   commit_applied,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -99,6 +99,9 @@ module mto_servo #(
   localparam SEQ_MUL_AL = 14;
   localparam SEQ_MUL_TKI = 18;
   localparam SEQ_MUL_TKP = 22;
+  // The transfer products come last. Their I_f chain still settles by cycle 53.
+  localparam SEQ_MUL_KP_OLD = 26;
+  localparam SEQ_MUL_KP_NEW = 30;
   localparam MUL_LAT = 8;
   localparam SEQ_COMMIT = 63;
 
@@ -248,6 +251,8 @@ module mto_servo #(
   reg                             aligned_reg;
   reg  [               FFW_W-1:0] ffw_avg_reg;
   reg  [              TRIM_W-1:0] trim_avg_reg;
+  reg  [                PH_W-1:0] prop_err_reg;
+  reg  [              GAIN_W-1:0] prop_kp_reg;
   reg  [            PH_GAP_W-1:0] ph_gap_reg;
   reg  [           OFS_GAP_W-1:0] ofs_gap_reg;
 
@@ -366,6 +371,14 @@ module mto_servo #(
         mul_operand = ofs_cur_reg;
         mul_gain    = cfg_time_kp;
       end
+      SEQ_MUL_KP_OLD: begin
+        mul_operand = {{(64 - PH_W) {prop_err_reg[PH_W-1]}}, prop_err_reg};
+        mul_gain    = prop_kp_reg;
+      end
+      SEQ_MUL_KP_NEW: begin
+        mul_operand = {{(64 - PH_W) {prop_err_reg[PH_W-1]}}, prop_err_reg};
+        mul_gain    = cfg_freq_kp;
+      end
       default: begin
         mul_start = 1'b0;
       end
@@ -388,6 +401,8 @@ module mto_servo #(
   reg [63:0] gain_align_reg;
   reg [63:0] gain_tki_reg;
   reg [63:0] gain_tkp_reg;
+  reg [63:0] gain_kp_old_reg;
+  reg [63:0] gain_kp_new_reg;
 
   always @(posedge clk) begin
     if (mul_valid) begin
@@ -398,6 +413,8 @@ module mto_servo #(
         SEQ_MUL_AL + MUL_LAT:  gain_align_reg <= mul_result;
         SEQ_MUL_TKI + MUL_LAT: gain_tki_reg   <= mul_result;
         SEQ_MUL_TKP + MUL_LAT: gain_tkp_reg   <= mul_result;
+        SEQ_MUL_KP_OLD + MUL_LAT: gain_kp_old_reg <= mul_result;
+        SEQ_MUL_KP_NEW + MUL_LAT: gain_kp_new_reg <= mul_result;
         default: ;
       endcase
     end
@@ -427,10 +444,31 @@ module mto_servo #(
     end
   end
 
+  wire [63:0] freq_diff;
+  wire [63:0] freq_base;
+
+  // gain(kp_p, e_p) - gain(FREQ_KP, e_p)
+  mto_servo_add u_add_diff (
+      .clk(clk),
+      .a  (gain_kp_old_reg),
+      .b  (gain_kp_new_reg),
+      .sub(1'b1),
+      .y  (freq_diff)
+  );
+
+  // I_f + d_f
+  mto_servo_add u_add_move (
+      .clk(clk),
+      .a  (freq_int_reg),
+      .b  (freq_diff),
+      .sub(1'b0),
+      .y  (freq_base)
+  );
+
   // I_f + k_f
   mto_servo_add u_add_int (
       .clk(clk),
-      .a  (freq_int_reg),
+      .a  (freq_base),
       .b  (gain_ki_reg),
       .sub(1'b0),
       .y  (freq_try)
@@ -691,6 +729,8 @@ module mto_servo #(
       residue_reg     <= 32'd0;
       ffw_avg_reg     <= {FFW_W{1'b0}};
       trim_avg_reg    <= {TRIM_W{1'b0}};
+      prop_err_reg    <= {PH_W{1'b0}};
+      prop_kp_reg     <= {GAIN_W{1'b0}};
       ph_gap_reg      <= {PH_GAP_W{1'b0}};
       ofs_gap_reg     <= {OFS_GAP_W{1'b0}};
     end else begin
@@ -720,18 +760,28 @@ module mto_servo #(
           trim_reg     <= {TRIM_W{1'b0}};
           ffw_avg_reg  <= {FFW_W{1'b0}};
           trim_avg_reg <= {TRIM_W{1'b0}};
+          prop_err_reg <= {PH_W{1'b0}};
+          prop_kp_reg  <= {GAIN_W{1'b0}};
         end else if (go_fll) begin
           state_reg <= ST_FLL;
         end else if (handover) begin
           state_reg    <= ST_PLL;
           setpoint_reg <= smp_ph_reg;
           freq_int_reg <= ffw_wide;
+          prop_err_reg <= {PH_W{1'b0}};
+          prop_kp_reg  <= cfg_freq_kp;
         end else if (fll_update) begin
           ffw_reg <= ffw_new_reg;
         end else if (pll_update) begin
           ffw_reg       <= ffw_new_reg;
           phase_err_reg <= err_reg;
-          if (!freq_hold_reg) begin
+          prop_err_reg  <= err_reg;
+          prop_kp_reg   <= cfg_freq_kp;
+
+          // A held integrator still keeps the gain change transfer
+          if (freq_hold_reg) begin
+            freq_int_reg <= freq_base;
+          end else begin
             freq_int_reg <= freq_try;
           end
           if (align_update) begin

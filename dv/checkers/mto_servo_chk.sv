@@ -17,7 +17,9 @@ module mto_servo_chk #(
     input logic        sts_locked,
     input logic        sts_aligned,
     input logic [39:0] sts_ffw,
-    input logic [31:0] cfg_ffw_dmax
+    input logic [31:0] cfg_ffw_dmax,
+    input logic [31:0] prop_err,
+    input logic [22:0] prop_kp
 );
 
   localparam int UPDATE_LAT = 64;
@@ -95,6 +97,11 @@ module mto_servo_chk #(
   assert property (hold_now |-> ffw_step_abs <= {9'd0, $past(cfg_ffw_dmax)});
   a_locked_in_pll :
   assert property (sts_locked |-> sts_servo_state == ST_PLL);
+  // The kept proportional error starts from zero in PLL and is clear when free
+  a_prop_handover :
+  assert property (handover |-> prop_err == 32'd0);
+  a_prop_free :
+  assert property (sts_servo_state == ST_FREE |-> prop_err == 32'd0 && prop_kp == 23'd0);
   a_aligned_locked :
   assert property (sts_aligned |-> sts_locked);
   a_known :
@@ -139,7 +146,9 @@ bind mto_servo mto_servo_chk #(
     .sts_locked     (sts_locked),
     .sts_aligned    (sts_aligned),
     .sts_ffw        (sts_ffw),
-    .cfg_ffw_dmax   (cfg_ffw_dmax)
+    .cfg_ffw_dmax   (cfg_ffw_dmax),
+    .prop_err       (prop_err_reg),
+    .prop_kp        (prop_kp_reg)
 );
 
 bind mto_servo_mul mto_servo_mul_chk u_servo_mul_chk (

@@ -86,6 +86,8 @@ class servo_model;
   logic        [31:0] residue;
   logic signed [39:0] ffw_avg;
   logic signed [39:0] trim_avg;
+  logic        [31:0] e_p;
+  logic        [22:0] kp_p;
   int                 ph_gap;
   int                 ofs_gap;
 
@@ -93,6 +95,7 @@ class servo_model;
   bit                 hit_ffw_max;
   bit                 hit_ffw_dmax;
   bit                 held_i_f;
+  bit                 moved_i_f;
   bit                 hit_trim_max;
   bit                 held_i_t;
   bit                 hit_align_max;
@@ -127,6 +130,8 @@ class servo_model;
     residue = 0;
     ffw_avg = 0;
     trim_avg = 0;
+    e_p = 0;
+    kp_p = 0;
     ph_gap = 0;
     ofs_gap = 0;
   endfunction
@@ -161,7 +166,7 @@ class servo_model;
   // One epoch update
   function servo_out_t step(servo_in_t in, servo_cfg_t cfg);
     servo_out_t o;
-    wide_t e, p_f, k_f, i_try, ffw_raw, a, k_t, t_try, a_t, abs_e, abs_o, abs_r;
+    wide_t e, d_f, p_f, k_f, i_try, ffw_raw, a, k_t, t_try, a_t, abs_e, abs_o, abs_r;
     logic signed [31:0] e32;
     logic signed [39:0] ffw_new;
     bit pll_update;
@@ -171,6 +176,7 @@ class servo_model;
     hit_ffw_max = 0;
     hit_ffw_dmax = 0;
     held_i_f = 0;
+    moved_i_f = 0;
     hit_trim_max = 0;
     held_i_t = 0;
     hit_align_max = 0;
@@ -204,6 +210,8 @@ class servo_model;
       trim = 0;
       ffw_avg = 0;
       trim_avg = 0;
+      e_p = 0;
+      kp_p = 0;
       state = ST_FREE;
     end else if (state == ST_FREE) begin
       state = ST_FLL;
@@ -214,6 +222,8 @@ class servo_model;
           ) < (wide_t'(1) <<< (37 - log2n)) && in.ph_ok) begin
         sp = in.ph;
         i_f = ffw;
+        e_p = 0;
+        kp_p = cfg.freq_kp;
         o.exch_reseed = 1;
         state = ST_PLL;
         did_handover = 1;
@@ -241,6 +251,12 @@ class servo_model;
       did_pll = 1;
       e32 = sp - in.ph;
       e = wide_t'(e32);
+
+      // Move the proportional difference of a FREQ_KP change into I_f
+      d_f = sat(gain(kp_p, wide_t'($signed(e_p))) - gain(cfg.freq_kp, wide_t'($signed(e_p))), 64);
+      moved_i_f = (d_f != 0);
+      i_f = 64'(sat(wide_t'(i_f) + d_f, 64));
+
       p_f = gain(cfg.freq_kp, e);
       k_f = gain(cfg.freq_ki, e);
       i_try = sat(wide_t'(i_f) + k_f, 64);
@@ -252,6 +268,8 @@ class servo_model;
       else i_f = i_try[63:0];
       ffw = ffw_new;
       phase_err = e32;
+      e_p = e32;
+      kp_p = cfg.freq_kp;
 
       // Alignment
       if (cfg.align_en) begin

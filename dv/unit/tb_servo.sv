@@ -936,6 +936,177 @@ module tb_servo;
     end_test("disable");
   endtask
 
+  // Step to the cycle after the next epoch, as to_commit does without the pulse
+  task automatic to_next_epoch();
+    while (!epoch) step();
+    step();
+  endtask
+
+  // Lock from a fresh start, then hold the phase input at a constant error
+  task automatic lock_and_freeze(logic signed [31:0] err);
+    int rp;
+    base_config();
+    port_defaults();
+    do_reset();
+    start_plant(20.0);
+    cfg_servo_en = 1;
+    run_epochs(80);
+    check(sts_servo_state == ST_PLL && sts_locked == 1, "locked before the gain change");
+    rp = int'(cfg_ref_port);
+    plant_on = 0;
+    ph[32*rp+:32] = model.sp - err;
+    run_epochs(2);
+  endtask
+
+  // FREQ_KP change while locked with a constant phase error
+  task automatic t_kp_change();
+    localparam logic signed [31:0] ERR = 32'sh0020_0000;
+    logic signed [39:0] ffw_before, ffw_after, ffw_prev;
+    wide_t step_before, step_after, k_f, p_old, p_new;
+    $display("tb_servo: test FREQ_KP change while locked, constant error %0d", ERR);
+    lock_and_freeze(ERR);
+
+    // Stop the integration, then check the FFW holds
+    to_commit();
+    cfg_freq_ki = mk_gain(0, 0);
+    run_epochs(2);
+    check($signed(sts_phase_err) == ERR && sts_locked == 1, $sformatf(
+          "error held at %0d while locked", $signed(sts_phase_err)));
+    to_next_epoch();
+    ffw_prev = sts_ffw;
+    to_commit();
+    ffw_before = sts_ffw;
+    check(ffw_before == ffw_prev, "FFW steady before the change without integration");
+
+    // Raise FREQ_KP three times and look at the commit epoch
+    p_old = gain(cfg_freq_kp, wide_t'(ERR));
+    cfg_freq_kp = mk_gain(3, -4);
+    p_new = gain(cfg_freq_kp, wide_t'(ERR));
+    check(abs_w(p_new - p_old) > 1000, $sformatf(
+          "proportional terms differ, %0d against %0d", p_new, p_old));
+    run_cycles(SERVO_LATENCY);
+    ffw_after = sts_ffw;
+    check(model.moved_i_f, "commit epoch moves the proportional difference");
+    check(abs_w(wide_t'(ffw_after) - wide_t'(ffw_before)) <= 1, $sformatf(
+          "FFW holds at the commit epoch, %0d then %0d", ffw_before, ffw_after));
+    to_next_epoch();
+    run_cycles(SERVO_LATENCY);
+    check(sts_ffw == ffw_after && !model.moved_i_f, "FFW stays after the commit epoch");
+
+    // With integration, the step across the commit is the integral step only
+    to_commit();
+    cfg_freq_ki = mk_gain(1, 0);
+    k_f = gain(cfg_freq_ki, wide_t'(ERR));
+    run_epochs(2);
+    to_next_epoch();
+    ffw_prev = sts_ffw;
+    to_commit();
+    ffw_before  = sts_ffw;
+    step_before = wide_t'(ffw_before) - wide_t'(ffw_prev);
+    cfg_freq_kp = mk_gain(1, -3);
+    run_cycles(SERVO_LATENCY);
+    ffw_after  = sts_ffw;
+    step_after = wide_t'(ffw_after) - wide_t'(ffw_before);
+    check(step_before == k_f && abs_w(step_after - step_before) <= 1, $sformatf(
+          "FFW step %0d across the commit, %0d before, k_f %0d", step_after, step_before, k_f));
+    run_epochs(2);
+    end_test("FREQ_KP change while locked");
+  endtask
+
+  // FREQ_KP change in FLL and in holdover
+  task automatic t_kp_change_idle();
+    bit moved;
+    $display("tb_servo: test FREQ_KP change in FLL and in holdover");
+    base_config();
+    port_defaults();
+    do_reset();
+    start_plant(20.0);
+    ph_ok[cfg_ref_port] = 0;
+    cfg_servo_en = 1;
+    run_epochs(4);
+    check(sts_servo_state == ST_FLL, $sformatf("FLL at the commit (state %0d)", sts_servo_state));
+    to_commit();
+    cfg_freq_kp = mk_gain(5, -3);
+    run_cycles(SERVO_LATENCY);
+    check(sts_servo_state == ST_FLL && model.e_p == 0, "commit in FLL leaves no error to move");
+    ph_ok[cfg_ref_port] = 1;
+    moved = 0;
+    repeat (80) begin
+      run_epochs(1);
+      moved |= model.moved_i_f;
+    end
+    check(sts_servo_state == ST_PLL && sts_locked == 1 && !moved, $sformatf(
+          "locked after the FLL commit with no transfer (state %0d, moved %0b)",
+          sts_servo_state,
+          moved
+          ));
+    end_test("FREQ_KP change in FLL");
+
+    // Holdover
+    link[cfg_ref_port] = 0;
+    run_epochs(2);
+    check(sts_servo_state == ST_HOLD, "holdover before the commit");
+    to_commit();
+    cfg_freq_kp = mk_gain(1, -4);
+    run_cycles(SERVO_LATENCY);
+    check(sts_servo_state == ST_HOLD && !model.moved_i_f, "commit in holdover moves nothing");
+    link[cfg_ref_port] = 1;
+    moved = 0;
+    repeat (80) begin
+      run_epochs(1);
+      moved |= model.moved_i_f;
+    end
+    check(sts_servo_state == ST_PLL && sts_locked == 1 && !moved, $sformatf(
+          "locked after the holdover commit with no transfer (state %0d, moved %0b)",
+          sts_servo_state,
+          moved
+          ));
+    end_test("FREQ_KP change in holdover");
+  endtask
+
+  // TIME_KP and TIME_KI change, in an epoch without a new offset
+  task automatic t_time_gain_change();
+    logic signed [39:0] trim_before;
+    logic signed [63:0] i_t_before;
+    $display("tb_servo: test time loop gain change");
+    base_config();
+    port_defaults();
+    do_reset();
+    start_plant(20.0);
+    cfg_servo_en = 1;
+    cfg_time_en = 1;
+    cfg_time_kp = mk_gain(3, 3);
+    cfg_time_ki = mk_gain(1, -16);
+    ofs_plant = 5.0e5;
+    ofs_drift = 0.25;
+    ofs_prob = 100;
+    ofs_plant_on = 1;
+    run_epochs(120);
+    check(sts_locked == 1, $sformatf("locked with the time loop (offset %0.1f)", ofs_plant));
+
+    // Stop the offsets, then commit new time gains
+    ofs_prob = 0;
+    run_epochs(1);
+    to_commit();
+    trim_before = sts_trim;
+    i_t_before  = model.i_t;
+    cfg_time_kp = mk_gain(1, 1);
+    cfg_time_ki = mk_gain(3, -15);
+    run_cycles(SERVO_LATENCY);
+    check(sts_trim == trim_before && model.i_t == i_t_before && !slew_valid, $sformatf(
+          "trim holds at the commit epoch, %0d then %0d", trim_before, $signed(sts_trim)));
+    check(!model.moved_i_f, "time gains move nothing into the frequency loop");
+
+    // The next offset uses the new gains
+    ofs_prob = 100;
+    run_epochs(40);
+    check(sts_locked == 1, "locked with the new time gains");
+    ofs_plant_on = 0;
+    ofs_drift = 0.0;
+    ofs_prob = 90;
+    end_test("time loop gain change");
+  endtask
+
   // Random inputs and configurations
   function automatic logic [`MTO_GAIN_W-1:0] random_gain();
     int s;
@@ -1062,6 +1233,9 @@ module tb_servo;
     t_disable();
     t_acquire(-20.0, 5, 80);
     t_acquire(20.0, 0, 80);
+    t_kp_change();
+    t_kp_change_idle();
+    t_time_gain_change();
     hold_entries = 0;
     hold_exits   = 0;
     for (int s = 1; s <= 3; s++) t_random(300, s);
