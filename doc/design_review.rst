@@ -28,9 +28,10 @@ First review
      - The loop reads the tracker's phase every epoch. Loss needs a link
        loss, a stopped clock, an out-of-range frequency, two missing beat
        periods after phase lock, or an exchange timeout.
-     - Acquisition from +20 and -20 ppm in ``top-lock_p20_2step`` and
-       ``top-lock_m20_1step``. The per-cause loss tests come with holdover
-       and are open.
+     - Acquisition from +20 and -20 ppm in the four ``top-lock_*`` tests.
+       One directed loss test per cause, with the epochs from detection to
+       holdover checked against the model, in ``unit-servo``. Per-cause
+       loss tests at the top level are open.
    * - R2
      - The DDMTD phase is unambiguous only for -2^-N/3 < d < 2^-N. At N = 16
        with the oscillator 20 ppm slow the phase wrapped the wrong way and
@@ -40,8 +41,8 @@ First review
        detector resolves better than 2^-N/16 from the beat period and seeds
        the tracker's rate.
      - ``unit-ddmtd`` (detector across the range and just outside it),
-       closed-loop acquisition at N = 10. N = 14 and 16 acquisition runs are
-       open.
+       closed-loop acquisition at N = 10 in CI and at N = 14 and 16 in
+       ``make long``. Acquisition from 20 ppm at N = 16 is open.
    * - R3
      - The outlier gates were never rebased. After reset every real delay was
        rejected, and a 20 ns latency change shifted every sample past the
@@ -50,7 +51,8 @@ First review
      - Filter and prediction are seeded after reset, step, holdover and
        switchover, shifted by a computed latency or asymmetry change, and
        re-seeded after a programmed number of rejections.
-     - ``unit-exch`` and ``unit-exchm`` (seeding and re-seeding). The latency
+     - ``unit-exch`` and ``unit-exchm`` (seeding and re-seeding), and first
+       lock over a 5 us fiber in every ``top-lock_*`` test. The latency
        re-trim while locked is open.
    * - R4
      - The candidate channel never got t3, so it could never qualify.
@@ -63,7 +65,8 @@ First review
      - critical
      - Both carry a frame number, the core side pairs by it and drops
        orphans, and a reset handshake clears the port's merge line and queue.
-     - ``unit-rxts`` (reset mid-frame). The top-level reset tests are open.
+     - ``unit-rxts`` (reset mid-frame), ``top-reset_rx``, ``top-reset_core``
+       and ``top-rx_clock_stop``.
    * - R6
      - With a one-step master no offset was formed because the Sync's
        originTimestamp was not extracted.
@@ -85,7 +88,9 @@ First review
      - The drain rate and the longest lossless burst per depth are stated, a
        record pops on its last word, and one-step records can be switched
        off.
-     - Open (burst tests come with the line-rate work).
+     - ``top-linerate_lossless`` and ``top-linerate_overflow`` at depth 16 on
+       four ports in CI, and the same at depths 8 and 64 in ``make long``.
+       The burst formula and table are in ``interface.rst``.
    * - R9
      - One PPS per second cannot be simulated in CI, so the PPS target was
        measured nowhere.
@@ -119,7 +124,8 @@ Second review
      - The tracker unwraps with the rate seeded from the measured d, so every
        port with a beat keeps a valid phase. The no-beat band around
        d = -2^-N still gives coarse records.
-     - ``unit-ddmtd`` at -25 ppm. The no-beat band is open.
+     - ``unit-ddmtd`` at -25 ppm. The no-beat band around d = -2^-N is
+       open.
    * - S2
      - Delay on the Gray counter copies shifts the instant at which the RX
        domain sees them change. At 900 ps the merge trusted the rising copy
@@ -129,7 +135,10 @@ Second review
      - The SDC must bound the minimum and maximum delay of both copies,
        including both clock insertions and the DDMTD sampler offset, to stay
        inside the merge window margin.
-     - Open (the SDC comes with synthesis).
+     - ``syn/mto.sdc`` bounds both copies. The maximum bound is met at the
+       slow corner (``make synth``). The minimum bound fails by 30 ps at the
+       fast corner before clock tree synthesis and needs hold repair in
+       layout, which has not been run. Open.
    * - S3
      - A non-first IPv4 fragment of a UDP datagram can carry payload that
        looks like a one-step Sync, and the editor would damage it and write
@@ -137,7 +146,7 @@ Second review
      - major
      - The parser accepts IPv4 only with a fragment offset of zero and MF
        clear.
-     - ``unit-parser`` (fragment cases).
+     - ``unit-parser`` and ``unit-txts`` (fragment cases pass unchanged).
    * - S4
      - The time loop subtracted the pending step remaining at the loop update
        from an offset measured earlier, so a slewed-out step was counted
@@ -153,8 +162,9 @@ Second review
      - The generation travels with the TOD through the history and the
        lookahead, the record carries it and the generation of its latency,
        and the exchange discards a record whose two differ.
-     - ``unit-exch`` (generation filter). The directed top-level case near
-       the epoch boundary is open.
+     - ``unit-exch`` (generation filter) and ``top-step_epoch``, which
+       places Sync SFDs from 3 cycles before to 19 cycles after the step's
+       epoch boundary.
    * - S6
      - Moving the proportional difference into the integrator on a gain
        change puts a phase correction into the time loop's rate trim.

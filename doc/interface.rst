@@ -137,6 +137,25 @@ Word  Bits      Field
 3     29:0      timestamp nanoseconds
 ====  ========  ===============================================
 
+Record drain and lossless bursts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The APB4 completer takes one 32-bit transfer every two cycles at best, and
+every FIFO shares it. A record is four words, so firmware that does nothing
+else drains one record every 8 cycles in total. With F record FIFOs each
+receiving an event frame every t cycles (t < 8F), a burst of B event frames
+per FIFO is lossless in depth D when B <= D / (1 - t / 8F). For minimum-size
+event frames at line rate (t = 10.5) on every port in both directions (F =
+2P), the longest lossless bursts are:
+
+=====  =====  ======  ======  ======
+P      D = 8  D = 16  D = 32  D = 64
+=====  =====  ======  ======  ======
+1      23     46      93      186
+4      9      19      38      76
+8      8      17      34      69
+=====  =====  ======  ======  ======
+
 Counters
 --------
 

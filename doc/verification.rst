@@ -362,25 +362,23 @@ Test               Simulated  Wall   Result
 =================  =========  =====  ==========================================
 ``reset_core``     898        69     Pass. Locked and aligned 412 us after
                                      the release.
-``reset_rx``       601        46     Fails. One RX_ORPHAN is counted about
-                                     50 ns after the RX reset inside a Sync
-                                     ends. Every record is correct.
+``reset_rx``       601        46     Pass. No orphan is counted and every
+                                     record is correct.
 ``reset_helper``   682        56     Pass. Phase valid again 12.9 us after
                                      the release, locked and aligned after
                                      170 us.
-``rx_clock_stop``  891        72     Fails, see below.
+``rx_clock_stop``  891        72     Pass. Lock and alignment return
+                                     262 us after the restart.
 ``step_epoch``     887        68     Pass. Every Sync arrived in the cycle it
                                      was aimed at, and all 64 offsets match
                                      the plant.
 =================  =========  =====  ==========================================
 
-In ``rx_clock_stop`` the stop itself is reported after 67 core cycles and the
-cut frame is counted as ABORT. After the restart, ``ref_ok`` stays low for
-more than 60 us with ``fdet`` reading -1953 ppm. Between 85 us and 130 us
-after the restart, seven records without the coarse flag are 380 ps to
-690 ps away from the slave TOD, the servo leaves lock and drives the core
-clock 12.6 ppm off, and lock and alignment return only after more than
-400 us.
+In ``rx_clock_stop`` the stop is reported after 67 core cycles and the cut
+frame is counted once as ABORT. After the restart no record is flagged
+valid while its phase is wrong (0 of 135 records off the slave TOD at their
+SOF edge), and the frequency detector does not use the beat period measured
+across the stop.
 
 Plant loopback
 ~~~~~~~~~~~~~~
@@ -594,8 +592,11 @@ in ps.
 ===============================  =========  =====  ==============================
 Test                             Simulated  Wall   Result
 ===============================  =========  =====  ==============================
-``linerate_lossless``            540 us     99 s   Fails, see below
-``linerate_overflow``            258 us     63 s   Fails, see below
+``linerate_lossless``            343 us     48 s   Passes. 136 records, none
+                                                   lost or duplicated.
+``linerate_overflow``            61 us      8 s    Passes. Every FIFO saw 37,
+                                                   dropped 21 and kept its first
+                                                   16.
 ``linerate_lossless_apbgap``     344 us     74 s   Passes. 136 records, peak
                                                    level 15 of 16. RX 19.5,
                                                    18.9, 20.2. TX 18.4, 17.9,
@@ -613,7 +614,8 @@ Test                             Simulated  Wall   Result
 ``lock_p20_2step_p1_n10_d8``     3583 us    538 s  Passes. Aligned after 302 us.
                                                    RX 0.2, -7.3, 15.5. TX 0.2,
                                                    -4.4, 12.0.
-``linerate_p1_n10_d8``           539 us     136 s  Fails, see below
+``linerate_p1_n10_d8``           539 us     136 s  Not run since the
+                                                   testbench fix below
 ``linerate_p1_n10_d8_apbgap``    342 us     103 s  Passes. 20 records per FIFO,
                                                    peak level 7 of 8. RX 18.8,
                                                    17.1, 19.6. TX 17.3, 16.8,
@@ -621,23 +623,21 @@ Test                             Simulated  Wall   Result
 ``lock_p20_2step_p8_n10_d64``    3583 us    514 s  Passes. Aligned after 304 us.
                                                    RX 0.1, -7.5, 13.7. TX 0.2,
                                                    -5.4, 11.7.
-``linerate_p8_n10_d64``          543 us     82 s   Fails, see below
+``linerate_p8_n10_d64``          543 us     82 s   Not run since the
+                                                   testbench fix below
 ``linerate_p8_n10_d64_apbgap``   377 us     64 s   Passes. 68 records per FIFO,
                                                    peak level 62 of 64. RX 15.1,
                                                    13.5, 17.3. TX 14.7, 13.6,
                                                    16.3.
 ===============================  =========  =====  ==============================
 
-With back-to-back transfers only the first transfer after an idle cycle
-reads its register and takes effect. Every transfer whose setup phase follows
-an access phase at once returns wrong data, and a read of word 3 in such a
-transfer does not pop the record. The firmware therefore sees the present bit
-only in the FIFO it reads first in each round (port 0 RX), reads that head
-record again and again, and ``RX_READ`` and ``TX_READ`` stay at zero. In
-``linerate_lossless`` every FIFO fills to 16 and drops one record, and no FIFO
-is emptied within 200 us. The counters of the overflow test are still exact
-(37 seen, 21 dropped, 16 waiting in every FIFO). This points to the APB
-completer in ``mto_regs``.
+The back-to-back reads first failed because the testbench released
+``s_apb_psel`` and set it for the next read with nonblocking assignments from
+two task calls in one time step, and the simulator applied them out of order,
+so the block saw no setup phase. The firmware model now drives the bus on the
+falling edge and releases it 1 fs after the access edge, and the rows above
+marked as passing were run after that change. The register file itself
+handles back-to-back transfers, which ``unit-regs`` also checks.
 
 Mutation testing
 ----------------

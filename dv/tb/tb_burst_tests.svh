@@ -270,20 +270,23 @@
   endfunction
 
   // Read one register in back-to-back APB transfers of two cycles each.
-  // Call it right after a rising edge, so the next setup phase follows the access phase at once.
+  // Drive on the falling edge and release 1 fs after the access edge. The
+  // order of nonblocking assignments that two task calls make in one time step
+  // is not kept by the simulator, which dropped the setup phase of the next read.
   task automatic rd_fast(input bit [11:0] addr, output bit [31:0] data);
-    psel <= 1;
-    penable <= 0;
-    pwrite <= 0;
-    paddr <= addr;
-    @(posedge clk);
-    penable <= 1;
     @(negedge clk);
+    psel = 1;
+    penable = 0;
+    pwrite = 0;
+    paddr = addr;
+    @(negedge clk);
+    penable = 1;
     data = prdata;
     if (pslverr) check(0, $sformatf("read 0x%03x accepted without PSLVERR", addr));
     @(posedge clk);
-    psel <= 0;
-    penable <= 0;
+    #1;
+    psel = 0;
+    penable = 0;
     if (apb_gap) @(posedge clk);
   endtask
 

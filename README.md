@@ -1,0 +1,115 @@
+# Marettimo-PTP
+
+Marettimo-PTP is an IEEE 1588 timestamping and servo core for 25GbE switch
+ASICs. It sits between the MACs and the PCSs of up to eight ports, timestamps
+every PTP event frame in both directions with DDMTD phase detection, pairs the
+reference port's messages into offset and mean path delay, and closes a
+frequency loop (through the board PLL's fractional frequency word) and a time
+loop (on its own time of day). The RTL is Verilog-2005, and the testbench and
+checkers are SystemVerilog.
+
+```
+            rx_clk[p]                    clk
+ PCS RX ──► mto_rxts ─────────────────────────────────► MAC RX
+            parser, SFD, FCS │ SFD items, results
+                             ▼
+ hclk ──► mto_ddmtd ──► phase trackers ──► merge ──► RX records ──► mto_regs ◄──► APB4
+             │ frequency detector            ▲                         │ config, status, irq
+             ▼                               │ TOD history             ▼
+          mto_servo ◄── mto_exch ◄── RX and TX records            mto_tod ──► pps, per_out,
+             │  FFW valid/ready                                     ▲        TOD bus
+             ▼                                                      │ lookahead
+            PLL                MAC TX ──► mto_txts ──► PCS TX ──────┘
+```
+
+## Features
+
+- Parameters: `NUM_PORTS` 1 to 8, `DDMTD_LOG2N` 10 to 16, `TS_FIFO_DEPTH` 8 to 64.
+- 64-bit XGMII-coded MII per port in both directions, start on lane 0 or 4,
+  fixed pass-through latency (2 RX cycles, 13 TX cycles).
+- PTPv2 over Ethernet, IPv4 and IPv6 UDP with zero to two VLAN tags, any
+  field straddling a word, FCS check, status codes for bad FCS, aborted,
+  runt and malformed frames.
+- RX timestamps from the coarse-fine merge of a DDMTD phase tracker and two
+  Gray core-cycle counters, TX timestamps from the TOD lookahead, lane and PHY
+  latency correction, record FIFOs with conservation counters.
+- Exchange of Sync/Follow_Up (two-step) or one-step Sync with
+  Delay_Req/Delay_Resp, filtering by domain, identity and generation, outlier
+  gates with seeding and re-seeding.
+- Servo: FLL acquisition, phase lock, alignment of the TOD to the clock grid,
+  time loop with slew and rate trim, lock and aligned status, FFW valid/ready.
+- TOD with rate trim, bounded slew, commanded step, PPS and a periodic output.
+- APB4 registers with shadow and active banks, one commit per epoch, range
+  checks, interrupts, and a generated C header (`sw/mto_regs.h`).
+
+## Layout
+
+| Folder | Contents |
+|---|---|
+| `rtl/` | RTL and `.f` file lists (`rtl/mto.f` is the whole design) |
+| `dv/` | unit testbenches (`dv/unit`), closed-loop testbench (`dv/tb`), reference model (`dv/model`), bound checkers (`dv/checkers`), macro models, test lists (`dv/tests`), mutant table |
+| `doc/` | specification, interface, verification, design review, implementation |
+| `syn/` | structural check, synthesis and timing scripts, SDC |
+| `sw/` | C register header, generated from `doc/registers.csv` |
+| `scripts/` | register generator, mutant draw and runner |
+
+## Make targets
+
+| Target | What it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on the three shipped builds |
+| `make test` | every unit testbench and the closed-loop CI tests (`dv/run_tests.sh`) |
+| `make elab` | Yosys reads the whole design and finds no latch, loop, undriven or multiply driven net |
+| `make unit-<name>` | one unit testbench, `dv/unit/tb_<name>.sv` |
+| `make top-<test>` | one closed-loop test from `dv/tests/ci_tests.txt` |
+| `make regs` | regenerates the register files from `doc/registers.csv` |
+| `make pcap-check` | writes the one-step frames of `unit-txts` to a pcap file and compares tshark's decode with the model |
+| `make mutants` | runs the 30 mutants of `dv/mutants/mutants.csv` on copies under `build/mutants` |
+| `make long` | parameter-range and resolution runs of `dv/tests/long_tests.txt`, outside CI |
+| `make synth` | ORFS synthesis for ASAP7 and OpenSTA timing at both corners, outside CI |
+
+`.ci/run` installs tshark if needed and runs `make lint`, `make test`, `make elab`, `make pcap-check` and `make mutants`.
+
+## Measured results
+
+Every figure below was measured by the make target named with it. The
+closed-loop tests run at `DDMTD_LOG2N` = 10 with one port, a 5 us fiber each
+way, 5 ps rms recovered-clock jitter and a Sync every 5.3 us, and score every
+record read after the aligned status is set.
+
+| Measurement | Target | Result | Make target |
+|---|---|---|---|
+| Lock from +20 ppm, two-step master | | locked 200 us, aligned 302 us after enable | `top-lock_p20_2step` |
+| Lock from -20 ppm, one-step master | | locked 176 us, aligned 713 us after enable | `top-lock_m20_1step` |
+| Periodic output against the master, mean / peak | 100 ps / 400 ps | -0.3 ps / -19.4 ps worst of the four lock tests | `top-lock_*` |
+| PPS against the master at the second boundary | 400 ps | 2.2 ps worst of the four lock tests | `top-lock_*` |
+| RX and TX timestamps against the true SFD instant | 50 ps for 99.9 %, never 200 ps | none beyond 50 ps, peak 16.8 ps, about 3 ps rms | `top-lock_*` |
+| RX timestamps with the RX edge held on and swept across a core edge | 50 ps / 200 ps | 4,453 timestamps, 5.3 ps rms, peak 14.5 ps | `top-merge_edge_n10` |
+| Merged timestamps, unit level, phases held and swept, N = 10 | 50 ps / 200 ps | 5.2 ps and 5.9 ps rms, peak 34 ps | `unit-ddmtd` |
+| One-step editor latency, edited or not | identical | 13 cycles for every word of 14,144 frames | `unit-txts` |
+| Edited frames decoded by tshark against the model | all fields | 2,051 frames, 0 mismatches | `pcap-check` |
+| Record conservation at line rate, 4 ports, both directions | exactly one record each | 136 records, none lost or duplicated | `top-linerate_lossless_apbgap` |
+| Cells, default build (4 ports, N = 14, depth 16) | | 387,441 cells, 56,768 um2 | `make synth` |
+| Worst setup slack at the slow corner: clk / hclk / rx_clk | >= 0 | +690.4 ps / +63.6 ps / +47.8 ps | `make synth` |
+| Mutants: killed / proved equivalent / waived of 30 | | 23 / 6 / 1 | `make mutants` |
+
+Synthesis is before placement (ideal clocks, no wire load). Layout has not
+been run. At this size the block is to be placed and routed unit by unit with
+one port and a record FIFO depth of 8 (`doc/implementation.rst`).
+
+## Known issues
+
+Tests listed in `dv/tests/known_fail.txt` run in CI without failing it.
+
+| Item | Reason |
+|---|---|
+| `top-acq_p150_2step` fails (long list) | The FLL hands over at \|d\| < 2^-N/8, 122 ppm at N = 10, and the phase loop cannot pull in the rest. Offsets within the 20 ppm requirement lock. |
+| Ports in the no-beat band | A port whose frequency is within about 2^-N/4 of the helper clock (d near -2^-N) has no beat, so its records are flagged coarse. |
+| Gray copy minimum delay | The SDC bound on the Gray counter copies fails by 30 ps at the fast corner before clock tree synthesis. It needs hold repair in layout, which has not been run. |
+| Not built | Candidate channel and reference switchover, bumpless gain change, PHY latency and asymmetry re-trim as a slewed pending step. A gain or latency commit while locked takes effect at once. |
+| Not run | `make pnr`, coverage and formal targets. Acquisition from 20 ppm at N = 16 (the long list runs N = 16 from 5 ppm). The N = 14 and N = 16 lines of `make long` were not run. |
+| Delay_Req rate | The exchange holds one Delay_Req, so firmware must not send the next Delay_Req before the Delay_Resp of the previous one arrives. |
+| TX frame slots | A third frame starting while two are still open in the TX path reuses a slot. Only frames far below the minimum size can do this, and their record can then attach to the wrong frame. |
+| `DGL_WIN` | Its reset value suits N = 13 to 16. Firmware must program it for a smaller N. |
+| Macro read data | `mto_sync_fifo` relies on the fakeregfile read data holding while the read enable is low. The Liberty file does not say so. |
+| Size | The default build synthesizes to 387,441 cells, far above the 40,000-cell guidance for one layout run. |
