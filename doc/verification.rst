@@ -639,6 +639,30 @@ falling edge and releases it 1 fs after the access edge, and the rows above
 marked as passing were run after that change. The register file itself
 handles back-to-back transfers, which ``unit-regs`` also checks.
 
+Planned tests
+-------------
+
+These cases from the design review have their rule in the specification but
+no test yet, because the feature or the run is not available.
+
+=====================================  =========================================
+Case                                   Planned test
+=====================================  =========================================
+Known step from a latency or           A 100 ns RX latency commit while locked,
+asymmetry re-trim, with a Sync whose   with Syncs timed so that t2 is taken
+Follow_Up arrives after the slew ends  mid-slew and its Follow_Up after it. The
+                                       time loop error must be zero.
+Gray counter copy delays               Timing of both copies against the
+                                       sampler paths at both corners after
+                                       clock tree synthesis and hold repair.
+Ports in the no-beat band              A port at d = -2^-N at N = 16, whose
+                                       records must be flagged coarse and
+                                       never be wrong without the flag.
+Candidate channel                      A switchover in which the candidate
+                                       qualifies with its own Delay_Req and
+                                       Delay_Resp.
+=====================================  =========================================
+
 Mutation testing
 ----------------
 
