@@ -639,6 +639,76 @@ falling edge and releases it 1 fs after the access edge, and the rows above
 marked as passing were run after that change. The register file itself
 handles back-to-back transfers, which ``unit-regs`` also checks.
 
+Interrupt test
+~~~~~~~~~~~~~~
+
+The test ``irq_sources`` (``dv/tb/tb_irq_tests.svh``) checks every interrupt
+source that the closed loop can raise, at the ``irq`` pin and in the status
+registers. It uses the ``P1_N10_D16`` build with a two-step master at 20 ppm,
+and you run it with ``make top-irq_sources``.
+
+Each source goes through the same steps. Its status bit must be set while
+its enable is clear, and ``irq`` must then be low. Setting the enable must
+raise ``irq``. A write of 0 to the status bit must leave it set, and a write
+of 1 must clear it, after which ``irq`` falls. A level source whose condition
+still holds must be set again after the write of 1, with ``irq`` still high.
+Only one enable bit is set at a time, and ``irq`` is sampled three cycles
+after each write.
+
+==========================  =================================================
+Source                      How the test raises it
+==========================  =================================================
+``ref_range``               Right after reset, when ``PORT_STS.in_range``
+                            is low until the first DDMTD window ends. It is
+                            checked as a level there and cleared after lock.
+``commit_refused``          A commit with ``LOCK_CNT`` = 0, which must also
+                            show ``COMMIT_STS.field`` = 0x27
+``commit_applied``          The commit that starts the frequency loop
+``lock``, ``align``         The normal lock sequence
+``rx_nonempty``,            The firmware empties both FIFOs of port 0 and
+``tx_nonempty``             stops draining them. Both are checked as levels
+                            with a record waiting.
+``rx_overflow``,            The FIFOs stay undrained until ``RX_DROP`` and
+``tx_overflow``             ``TX_DROP`` of port 0 count. The test drains
+                            both FIFOs before the write of 1.
+``holdover``, ``unlock``,   ``link_up`` of port 0 is forced low in the middle
+``unalign``                 of an epoch, with only ``holdover`` enabled
+``holdover_exit``           ``link_up`` is released five epochs later, again
+                            in the middle of an epoch
+==========================  =================================================
+
+Three more checks watch ``irq`` rise from a source that is already enabled.
+With only ``rx_nonempty`` enabled and the RX FIFO empty, ``irq`` must rise
+when the next record arrives. After the holdover exit, ``irq`` must rise when
+the servo locks again with ``lock`` enabled, and when it aligns again with
+``align`` enabled. Both must happen within 600 us.
+
+For a change of ``link_up`` in core cycle c, ``irq`` must rise in cycle
+E + 66, where E is the first epoch cycle after c. The state changes in cycle
+E + 64, the status bit is set from E + 65 and ``irq`` follows one cycle later.
+The test counts cycles from the release of ``rst`` and allows one cycle
+either way, because the reset edge it sees may differ by one from the
+design's cycle 0. After the entry, ``SERVO_STS`` must read state 3 with
+``locked``, ``aligned`` and ``ref_ok`` clear, and ``holdover``, ``unlock``
+and ``unalign`` must all be set. After the exit it must read state 1 (FLL).
+
+The exchange sources (``stale_fup`` to ``ofs_outlier``) and ``ffw_wait`` are
+taken through the steps only if the loop has raised them by the time
+``ref_range`` is cleared, and the test prints the ones it skips.
+``switchover`` is never set and is not checked here.
+
+==================  =========  =====  ========================================
+Test                Simulated  Wall   Result
+                    (us)       (s)
+==================  =========  =====  ========================================
+``irq_sources``     612        80     Passes, 132 checks. ``irq`` rose in the
+                                      expected cycle at both link changes.
+                                      The servo locked again 24 us and
+                                      aligned again 42 us after the exit.
+                                      Of the optional sources only
+                                      ``stale_dresp`` was raised.
+==================  =========  =====  ========================================
+
 Planned tests
 -------------
 

@@ -992,6 +992,9 @@ module tb_top #(
     // Reset and step tests
     if (reset_test_selected(cfg.test)) reset_test_run();
 
+    // Interrupt test
+    if (cfg.test == "irq_sources") irq_test_run();
+
     // Start the frequency loop
     configure(DDMTD_LOG2N);
     commit(0);
@@ -1128,5 +1131,6 @@ module tb_top #(
 
   `include "tb_burst_tests.svh"
   `include "tb_reset_tests.svh"
+  `include "tb_irq_tests.svh"
 
 endmodule
