@@ -91,7 +91,7 @@ record read after the aligned status is set.
 | Record conservation at line rate, 4 ports, both directions | exactly one record each | 136 records, none lost or duplicated | `top-linerate_lossless_apbgap` |
 | Cells, default build (4 ports, N = 14, depth 16) | | 387,441 cells, 56,768 um2 | `make synth` |
 | Worst setup slack at the slow corner: clk / hclk / rx_clk | >= 0 | +690.4 ps / +63.6 ps / +47.8 ps | `make synth` |
-| Interrupt sources at the top level: raised, masked, cleared | each source seen | 13 sources, 132 checks pass | `top-irq_sources` |
+| Interrupt sources at the top level: raised, masked, cleared | each source seen | 14 sources, 132 checks pass | `top-irq_sources` |
 | Reset of one domain alone in mid-traffic, access in the first cycle after | records and counters exact | core, RX, helper and RX clock stop pass | `top-reset_*`, `top-rx_clock_stop` |
 | Mutants: killed / proved equivalent / waived of 30 | | 23 / 6 / 1 | `make mutants` |
 
