@@ -858,12 +858,17 @@ design that is reset before use, and ``rst`` stays a free input afterwards.
 Each of these proofs was checked against a non-equivalent variant of the
 mutant, which eqy rejects.
 
-The survivors of the first draw were handled as follows.
+The survivors of the first draw were handled as follows. In the last run
+of ``make mutants``, 22 rows were killed, 5 proved equivalent, 2 waived, and
+the line of M30 was gone after a servo change, so that row has left the
+table.
 
 =====  ==============================  =======================================
 Row    Line                            Disposition
 =====  ==============================  =======================================
-M01    ``mto_servo.v`` 184             Equivalent, proved with PDR
+M01    ``mto_servo.v`` 184             Proved with PDR at first. Waived after
+                                       the holdover judgement was added,
+                                       because the proof no longer completes
 M02    ``mto_exch_diff.v`` 76          Killed by the ``tb_exch`` case with
                                        nanoseconds fields above 2^31
 M06    ``mto_ddmtd_tracker.v`` 167     Equivalent, proved with PDR

@@ -93,7 +93,7 @@ record read after the aligned status is set.
 | Worst setup slack at the slow corner: clk / hclk / rx_clk | >= 0 | +690.4 ps / +63.6 ps / +47.8 ps | `make synth` |
 | Interrupt sources at the top level: raised, masked, cleared | each source seen | 14 sources, 132 checks pass | `top-irq_sources` |
 | Reset of one domain alone in mid-traffic, access in the first cycle after | records and counters exact | core, RX, helper and RX clock stop pass | `top-reset_*`, `top-rx_clock_stop` |
-| Mutants: killed / proved equivalent / waived of 30 | | 23 / 6 / 1 | `make mutants` |
+| Mutants: killed / proved equivalent / waived / line gone, of 30 | | 22 / 5 / 2 / 1 | `make mutants` |
 
 Synthesis is before placement (ideal clocks, no wire load). Layout has not
 been run. At this size the block is to be placed and routed unit by unit with
