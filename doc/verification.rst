@@ -860,7 +860,7 @@ mutant, which eqy rejects.
 
 The survivors of the first draw were handled as follows. In the last run
 of ``make mutants``, 22 rows were killed, 5 proved equivalent, 2 waived, and
-the line of M30 was gone after a servo change, so that row has left the
+the line of M30 was gone after a servo change, so that row no longer counts in the
 table.
 
 =====  ==============================  =======================================
