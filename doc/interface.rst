@@ -199,7 +199,14 @@ k    Name              Counts
 5    OFS_OUTLIER       Offsets rejected
 6    RESEED            Re-seeds after consecutive rejections
 7    OFFSETS           Offsets passed to the servo
+8    DREQ_EVICT        Delay_Req entries lost to a newer Delay_Req while
+                       four were outstanding
+9    DREQ_EXPIRE       Delay_Req entries dropped after ``EXCH_TIMEOUT``
+                       epochs without a Delay_Resp
 ===  ================  ===================================================
+
+``CXCNT[k]`` counts the same events for the candidate channel, with
+OFFSETS counting the accepted candidate offsets.
 
 Interrupts
 ----------
@@ -224,7 +231,8 @@ Bit  Field               Set in every cycle in which
 3    ``unalign``         ``SERVO_STS.aligned`` falls
 4    ``holdover``        ``SERVO_STS.state`` changes to 3 (holdover)
 5    ``holdover_exit``   ``SERVO_STS.state`` changes from 3 to another state
-6    ``switchover``      Never. The bit is kept for reference switchover
+6    ``switchover``      The servo hands over to a qualified candidate
+                         (cycle E + 64 of the commit epoch)
 7    ``commit_applied``  A pending commit is applied (the epoch cycle)
 8    ``commit_refused``  A commit request is refused by the range check
 9    ``stale_fup``       ``XCNT`` STALE_FUP counts

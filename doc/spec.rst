@@ -974,9 +974,11 @@ Exchange (``mto_exch``)
 
 The exchange pairs the PTP messages of the reference port into offset and
 mean path delay samples, filters the delay, gates both against outliers and
-sends accepted offsets to the servo. It runs one channel on ``REF_PORT``. The
-channel is a module of its own (``mto_exch_chan``), so a candidate channel on a
-second port can be added for switchover.
+sends accepted offsets to the servo. It runs two channels of one module
+(``mto_exch_chan``): the reference channel on ``REF_PORT``, whose offsets go
+to the servo, and the candidate channel on ``CAND_CTRL.port``, which
+qualifies a new reference for a switchover and whose offsets go only to the
+registers. Each channel takes the RX and TX records of its own port.
 
 =================  ===  =====  ============================================
 Signal             Dir  Width  Meaning
@@ -990,7 +992,12 @@ Signal             Dir  Width  Meaning
                                ``OWN_ID``, ``ASYM`` (P x 32), ``DLY_GATE``,
                                ``OFS_GATE``, ``RESEED_CNT``, ``DLY_FILT``,
                                ``cfg_gen``
-``reseed``         in   1      Pulse from the servo, re-seeds both gates
+``cfg_cand_*``      in          Active ``CAND_CTRL``, ``CAND_MASTER_ID``
+                               and ``CAND_MASTER_PORT``
+``cfg_exch_timeout`` in  16     Active ``EXCH_TIMEOUT``
+``epoch``          in   1      Epoch pulse from the servo
+``reseed``         in   1      Pulse from the servo, re-seeds both gates of
+                               the reference channel
 ``ofs_valid``      out  1      Pulse with an accepted offset
 ``ofs``            out  64     Offset in 2^-16 ns, signed
 ``sts_ofs``        out  64     Last accepted offset
@@ -998,8 +1005,24 @@ Signal             Dir  Width  Meaning
 ``sts_ofs_big``    out  1      Last Sync pair was beyond two seconds
 ``sts_big_sec``    out  32     Seconds of the last big Sync pair, signed
 ``sts_big_ns``     out  32     Nanoseconds of that pair, signed
-``cnt_inc``        out  8      Increment pulse of ``XCNT[k]`` on bit k
+``cnt_inc``        out  10     Increment pulse of ``XCNT[k]`` on bit k
+``cand_ofs_valid`` out  1      Pulse with an accepted candidate offset
+``sts_cand_valid`` out  1      ``CAND_STS.valid``
+``sts_cand_ofs``   out  64     Last accepted candidate offset
+``sts_cand_mpd``   out  32     Candidate ``mpd_f``, saturated as ``sts_mpd``
+``sts_ref_valid``  out  1      The reference channel has an accepted offset
+                               since it last restarted
+``cand_cnt_inc``   out  10     Increment pulse of ``CXCNT[k]`` on bit k
 =================  ===  =====  ============================================
+
+The rest of this section describes one channel. For the candidate channel
+read ``CAND_CTRL.port`` for ``REF_PORT`` and the candidate master identity
+for ``cfg_master_id``. The candidate channel is held cleared while
+``CAND_CTRL.enable`` is clear, and it restarts like the reference channel on
+a generation change and on a change of its port or of its enable. Its
+``reseed`` input is tied low. ``sts_cand_valid`` and ``sts_ref_valid`` clear
+when their channel restarts and set with its first accepted offset after
+that.
 
 Records
 ^^^^^^^
@@ -1032,9 +1055,11 @@ channel (see Gates).
 Pairing
 ^^^^^^^
 
-The channel holds a two-step Sync ``{seq, t2, c_sync}``, the sequenceId of the
-last kept Sync, and a Delay_Req ``{seq, t3}``, each with a valid flag. Kept
-records are paired as follows.
+The channel holds a two-step Sync ``{seq, t2, c_sync, p2}``, the sequenceId
+of the last kept Sync, and a table of four Delay_Req entries ``{seq, t3, p3,
+age}``, each with a valid flag. p2 and p3 are the pending steps carried by
+the records (``MTO_RXR_PSTEP``, ``MTO_TXR_PSTEP``). Kept records are paired
+as follows.
 
 =============  ============================================================
 Record         Action
@@ -1044,23 +1069,34 @@ Sync           If a last sequenceId is held and the Sync's sequenceId is
                held two-step Sync is always discarded and the last
                sequenceId is replaced. With twoStepFlag (flags bit 9) set,
                the Sync is held. With it clear, the Sync completes a Sync
-               pair with t1 = originTimestamp, t2 = its timestamp and c_s =
-               its correctionField.
+               pair with t1 = originTimestamp, t2 = its timestamp, c_s =
+               its correctionField and its p2.
 Follow_Up      With a held Sync of the same sequenceId, it completes a Sync
-               pair with t1 = preciseOriginTimestamp, the held t2 and c_s =
-               held correctionField + its correctionField (modulo 2^64),
-               and the held Sync is released. Otherwise STALE_FUP is
-               counted and the held Sync stays.
-TX Delay_Req   Replaces the held Delay_Req with its sequenceId and t3 = its
-               timestamp.
-Delay_Resp     With a held Delay_Req of the same sequenceId, it completes a
-               delay pair with t4 = receiveTimestamp and c_r = its
-               correctionField, and the held Delay_Req is released.
-               Otherwise STALE_DRESP is counted.
+               pair with t1 = preciseOriginTimestamp, the held t2 and p2,
+               and c_s = held correctionField + its correctionField
+               (modulo 2^64), and the held Sync is released. Otherwise
+               STALE_FUP is counted and the held Sync stays.
+TX Delay_Req   An entry of the same sequenceId is overwritten with t3 = its
+               timestamp, its p3 and age 0. Otherwise the record takes a
+               free entry, or, when all four are valid, the entry written
+               longest ago, which is then lost and counted as DREQ_EVICT.
+Delay_Resp     With a valid entry of the same sequenceId, it completes a
+               delay pair with that entry's t3 and p3, t4 =
+               receiveTimestamp and c_r = its correctionField, and the
+               entry is released. Otherwise STALE_DRESP is counted, so a
+               duplicated Delay_Resp counts once as stale.
 =============  ============================================================
 
 When an RX Delay_Resp and a TX Delay_Req arrive in the same cycle, the
-Delay_Resp is matched against the Delay_Req held before that cycle.
+Delay_Resp is matched against the table as it was before that cycle, and an
+entry it releases counts as free for the Delay_Req. Delay_Resps can
+therefore come late and in any order, and a lost one costs only its entry.
+
+At every ``epoch`` pulse the age of each valid entry increments. With
+``EXCH_TIMEOUT`` not zero, an entry whose age reaches ``EXCH_TIMEOUT`` is
+released and counted as DREQ_EXPIRE. Increments due in the same cycle are
+emitted one per cycle, within four cycles. A restart of the channel clears
+the table without counting.
 
 A record that completes a pair is a completing record. Completing records
 must be at least 4 cycles apart, because the filter and the gates need that
@@ -1069,15 +1105,18 @@ long to update their state. The minimum frame spacing guarantees 9 cycles.
 Differences
 ^^^^^^^^^^^
 
-Each pair gives one difference ``X = A - B - C`` with ``A = t2, B = t1, C =
-c_s`` for a Sync pair (``X = ms``) and ``A = t4, B = t3, C = c_r`` for a delay
-pair (``X = sm``). Timestamps are taken as ``{sec, ns, frac}`` with ``frac =
+Each pair gives one difference ``X = A - B - C + Q`` with ``A = t2, B = t1,
+C = c_s, Q = p2`` for a Sync pair (``X = ms``) and ``A = t4, B = t3, C = c_r,
+Q = -p3`` for a delay pair (``X = sm``). Q moves each local timestamp to
+where the TOD will be once the pending step has drained, so a latency
+re-trim or a switchover does not move the offsets. Timestamps are taken as ``{sec, ns, frac}`` with ``frac =
 0`` for a wire timestamp, and every field is unsigned. With exact integers:
 
 * ``dsec = A.sec - B.sec``;
 * if ``dsec < -2`` or ``dsec > 2`` the pair is big;
 * otherwise ``D = (dsec x 10^9 + A.ns - B.ns) x 2^16 + A.frac - B.frac``
-  and ``X = (D - C) mod 2^64``, read as signed 64 bits.
+  and ``X = (D - C + Q) mod 2^64``, read as signed 64 bits, with Q
+  sign-extended.
 
 A big Sync pair sets ``sts_ofs_big`` and loads ``sts_big_sec`` with ``dsec``
 saturated to 32 bits signed and ``sts_big_ns`` with ``(A.ns - B.ns) mod
@@ -1475,23 +1514,118 @@ handshake otherwise. Because every update obeys ``FFW_DMAX`` against the one
 before, a value offered after k epochs of waiting differs from the accepted
 one by at most k x ``FFW_DMAX``, except after a change to FREE.
 
-Reconfiguration rules
-~~~~~~~~~~~~~~~~~~~~~
+Reconfiguration
+~~~~~~~~~~~~~~~
 
-These rules apply to the reconfiguration features (bumpless gain change,
-latency and asymmetry re-trim, switchover and holdover).
+A gain change transfers the proportional difference into the frequency
+loop's integrator so the FFW holds at the commit epoch (see Gain changes). The
+time loop keeps its trim integrator and uses the new gains from the next
+offset. A change of the reference's PHY latency or delayAsymmetry, and a
+switchover to a qualified candidate, become a known pending step: the TOD is
+slewed by that amount at part of the slew limit while every timestamp carries
+the part still to come, and the exchange removes that stored part. The
+offsets seen by the time loop therefore stay continuous across the commit,
+lock holds, and the outlier gates are not disturbed.
 
-* A gain change transfers the proportional difference into the frequency
-  loop's integrator so the FFW holds at the commit epoch. The time loop keeps
-  its trim integrator unchanged and uses the new gains from the next offset.
-* A change of the reference's PHY latency or delayAsymmetry becomes a known
-  pending step. The remaining known step at the instant of each timestamp
-  travels with t2 and t3, and the exchange removes that stored value, never
-  the value remaining at the loop update.
-* The Gray counter copies and the DDMTD samplers are timed together. The SDC
-  bounds the minimum and maximum delay from the ``clk`` pins to the first RX
-  synchronizer flops of both copies, relative to the DDMTD sampler paths, to
-  within T/8 at every corner, which keeps the merge windows' margin.
+Pending step in the TOD
+^^^^^^^^^^^^^^^^^^^^^^^
+
+``mto_tod`` keeps ``pstep_rem`` (signed 64 bits, 2^-32 ns), the movement of
+the TOD still to come. From cycle k to k + 1, with the first matching row:
+
+=====================  ==========================================  ==========
+Condition in k         ``pstep_rem`` in k + 1                      pshare(k + 1)
+=====================  ==========================================  ==========
+``step_valid`` and     sat64(``pstep_add``)                        0
+``pstep_valid``
+``step_valid``         0                                           0
+``pstep_valid``        sat64(pstep_rem + ``pstep_add``)            0
+otherwise              pstep_rem - pshare(k + 1)                   clamp(pstep_rem, Cp)
+=====================  ==========================================  ==========
+
+Cp = max(1, floor(``SLEW_MAX`` x 2^(15-N))) in 2^-32 ns, which is at most
+half of the per-cycle slew limit C. pshare(k) x 2^16 joins the loop's slew
+share in the increment of the same leading value, and the loop's share is
+limited to C - |pshare(k) x 2^16| in that cycle, so the two together never
+move the TOD by more than ``SLEW_MAX`` in any 2^N consecutive cycles. The
+loop keeps at least half of its budget while a pending step drains.
+
+``pstep_valid`` comes from ``mto_regs`` in the same cycle as ``step_valid``
+would (the first cycle in which ``cfg_gen`` shows the generation of the
+commit), and the first leading value of the new generation is the first one
+after the new ``pstep_rem``. ``tod_la_pstep`` in cycle k is floor(pstep_rem
+/ 2^16) (2^-16 ns, 48 bits signed, saturated) after L(k) is formed, that is
+the movement still to come after the leading value of cycle k.
+``hist_pstep`` is ``tod_la_pstep`` of 28 cycles earlier, so it belongs to
+``hist_tod``.
+
+Timestamps carry the pending step
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Every RX record to the exchange carries in ``MTO_RXR_PSTEP`` the
+``hist_pstep`` that came with the TOD its timestamp was formed from, and
+every TX record carries in ``MTO_TXR_PSTEP`` the ``tod_la_pstep`` that came
+with the lookahead value that stamped its SFD. The host record FIFOs do not
+carry it.
+
+Forming the pending step
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+At a commit applied at epoch cycle E, ``mto_regs`` forms the amount from the
+old active bank and the shadow bank being applied, with every field read as
+it is in cycle E. Let r be the new ``REF_PORT``, and Δrx, Δtx and Δa the
+changes of ``RX_LAT[r]``, ``TX_LAT[r]`` and ``ASYM[r]`` (new minus old, exact,
+2^-16 ns). The measured offset of port r moves by
+
+   s = floor((Δtx - Δrx) / 2) - Δa
+
+and the TOD must move by -s to follow it.
+
+==========================================  =================================
+Commit                                      ``pstep_add`` (2^-32 ns)
+==========================================  =================================
+``REF_PORT`` unchanged                      -s x 2^16
+``REF_PORT`` changed, qualified switchover  -(s + o_c - o_r) x 2^16
+``REF_PORT`` changed, not qualified         none (``pstep_valid`` stays low)
+==========================================  =================================
+
+``pstep_valid`` is raised only when the amount is not zero. A switchover is
+qualified when, in cycle E, the old active ``CAND_CTRL.enable`` is set, the
+old active ``CAND_CTRL.port`` equals the new ``REF_PORT``, the candidate
+channel has an accepted offset since it last restarted (``CAND_STS.valid``),
+and the reference channel has one too. o_c and o_r are the last accepted
+offsets of the candidate channel and of the reference channel in cycle E
+(``CAND_OFS`` and ``OFFSET``). ``commit_handover`` is a pulse with
+``commit_applied`` for a qualified switchover.
+
+Switchover
+^^^^^^^^^^
+
+You qualify a new reference on the candidate channel while the servo follows
+the old one, and then commit ``REF_PORT`` (with ``MASTER_ID`` and
+``MASTER_PORT`` of the new master) in one commit. At the commit epoch the
+servo rebases the phase setpoint so that the phase error and the FFW hold:
+
+   sp = (sp + ph[r] - ph[r_old]) mod 2^32
+
+with both phases of cycle E. This replaces nothing else in the update: the
+state stays PLL, ``locked`` and ``aligned`` keep their values, ``exch_reseed``
+is not pulsed, and the update then runs as usual on port r. The status
+output ``sts_switchover`` pulses in cycle E + 64 and sets
+``IRQ_STATUS.switchover``. The reference channel restarts on the new port
+(see Gates) and the offset difference is removed by the pending step.
+
+A ``REF_PORT`` change that is not a qualified switchover restarts
+acquisition: an update in PLL or HOLD goes to FLL as a holdover exit does,
+with the FFW, ``I_f`` and ``I_t`` unchanged, and pulses ``exch_reseed``.
+
+Merge windows and the SDC
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The Gray counter copies and the DDMTD samplers are timed together. The SDC
+bounds the minimum and maximum delay from the ``clk`` pins to the first RX
+synchronizer flops of both copies, relative to the DDMTD sampler paths, to
+within T/8 at every corner, which keeps the merge windows' margin.
 
 Registers and commit
 ~~~~~~~~~~~~~~~~~~~~

@@ -48,6 +48,9 @@
 // Generation tag
 `define MTO_GEN_W     8
 
+// Pending known step carried with a timestamp, signed, 2^-16 ns
+`define MTO_PSTEP_W   48
+
 // Parse result bundle
 `define MTO_PR_W          350
 `define MTO_PR_MSG_TYPE   3:0
@@ -66,22 +69,24 @@
 `define MTO_FLAG_TWO_STEP 9
 
 // RX record to the exchange
-`define MTO_RXR_W         462
+`define MTO_RXR_W         510
 `define MTO_RXR_PR        349:0
 `define MTO_RXR_TS        443:350
 `define MTO_RXR_GEN       451:444
 `define MTO_RXR_CFG_GEN   459:452
 `define MTO_RXR_COARSE    460
 `define MTO_RXR_EVENT     461
+`define MTO_RXR_PSTEP     509:462
 
 // TX record to the exchange
-`define MTO_TXR_W         138
+`define MTO_TXR_W         186
 `define MTO_TXR_MSG_TYPE  3:0
 `define MTO_TXR_DOMAIN    11:4
 `define MTO_TXR_SEQ_ID    27:12
 `define MTO_TXR_TS        121:28
 `define MTO_TXR_GEN       129:122
 `define MTO_TXR_CFG_GEN   137:130
+`define MTO_TXR_PSTEP     185:138
 
 // Host record FIFO entry
 `define MTO_HREC_W        123
