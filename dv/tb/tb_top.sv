@@ -502,12 +502,12 @@ module tb_top #(
       check(0, $sformatf("commit accepted (refused, field word 0x%02x)", sts[15:8]));
       return;
     end
-    deadline = $time + 64'd50_000_000_000;
+    deadline = $time + 2 * (longint'(1) << DDMTD_LOG2N) * 64'd2_560_000 + 64'd10_000_000_000;
     do begin
       idle(64);
       rd(A_COMMIT_STS, sts);
     end while (!sts[2] && $time < deadline);
-    if (!sts[2]) check(0, "commit applied within 50 us");
+    if (!sts[2]) check(0, "commit applied within two epochs");
   endtask
 
   // Step the TOD by a signed amount in 2^-16 ns
