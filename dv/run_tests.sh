@@ -2,7 +2,7 @@
 # Run every unit and top-level CI test, in parallel
 set -u
 cd "$(dirname "$0")/.."
-jobs=${TEST_JOBS:-$(( $(nproc) / 2 > 0 ? $(nproc) / 2 : 1 ))}
+jobs=${TEST_JOBS:-$(nproc)}
 mkdir -p build
 known=$(grep -v '^#' dv/tests/known_fail.txt 2>/dev/null | awk '{print $1}')
 

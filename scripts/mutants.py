@@ -514,7 +514,7 @@ def main():
     draw_args.add_argument("--data", type=int, default=15)
     run_args = sub.add_parser("run", help="run mutants against their tests")
     run_args.add_argument("ids", nargs="*")
-    run_args.add_argument("--jobs", type=int, default=4)
+    run_args.add_argument("--jobs", type=int, default=os.cpu_count() or 4)
     args = parser.parse_args()
     draw(args) if args.command == "draw" else run(args)
 
