@@ -980,40 +980,40 @@ to the servo, and the candidate channel on ``CAND_CTRL.port``, which
 qualifies a new reference for a switchover and whose offsets go only to the
 registers. Each channel takes the RX and TX records of its own port.
 
-=================  ===  =====  ============================================
-Signal             Dir  Width  Meaning
-=================  ===  =====  ============================================
-``s_rx_valid``     in   P      RX record of each port
-``s_rx_rec``       in   462P   ``MTO_RXR_*``
-``s_tx_valid``     in   P      TX record of each port
-``s_tx_rec``       in   138P   ``MTO_TXR_*``
-``cfg_*``          in          Active ``REF_PORT``, ``DOMAIN``,
-                               ``MASTER_ID``/``MASTER_PORT`` (80 bits),
-                               ``OWN_ID``, ``ASYM`` (P x 32), ``DLY_GATE``,
-                               ``OFS_GATE``, ``RESEED_CNT``, ``DLY_FILT``,
-                               ``cfg_gen``
-``cfg_cand_*``      in          Active ``CAND_CTRL``, ``CAND_MASTER_ID``
-                               and ``CAND_MASTER_PORT``
-``cfg_exch_timeout`` in  16     Active ``EXCH_TIMEOUT``
-``epoch``          in   1      Epoch pulse from the servo
-``reseed``         in   1      Pulse from the servo, re-seeds both gates of
-                               the reference channel
-``ofs_valid``      out  1      Pulse with an accepted offset
-``ofs``            out  64     Offset in 2^-16 ns, signed
-``sts_ofs``        out  64     Last accepted offset
-``sts_mpd``        out  32     ``mpd_f`` saturated to 0 to 2^32 - 1
-``sts_ofs_big``    out  1      Last Sync pair was beyond two seconds
-``sts_big_sec``    out  32     Seconds of the last big Sync pair, signed
-``sts_big_ns``     out  32     Nanoseconds of that pair, signed
-``cnt_inc``        out  10     Increment pulse of ``XCNT[k]`` on bit k
-``cand_ofs_valid`` out  1      Pulse with an accepted candidate offset
-``sts_cand_valid`` out  1      ``CAND_STS.valid``
-``sts_cand_ofs``   out  64     Last accepted candidate offset
-``sts_cand_mpd``   out  32     Candidate ``mpd_f``, saturated as ``sts_mpd``
-``sts_ref_valid``  out  1      The reference channel has an accepted offset
-                               since it last restarted
-``cand_cnt_inc``   out  10     Increment pulse of ``CXCNT[k]`` on bit k
-=================  ===  =====  ============================================
+======================  ===  =====  ============================================
+Signal                  Dir  Width  Meaning
+======================  ===  =====  ============================================
+``s_rx_valid``          in   P      RX record of each port
+``s_rx_rec``            in   510P   ``MTO_RXR_*``
+``s_tx_valid``          in   P      TX record of each port
+``s_tx_rec``            in   186P   ``MTO_TXR_*``
+``cfg_*``               in          Active ``REF_PORT``, ``DOMAIN``,
+                                    ``MASTER_ID``/``MASTER_PORT`` (80 bits),
+                                    ``OWN_ID``, ``ASYM`` (P x 32), ``DLY_GATE``,
+                                    ``OFS_GATE``, ``RESEED_CNT``, ``DLY_FILT``,
+                                    ``cfg_gen``
+``cfg_cand_*``          in          Active ``CAND_CTRL``, ``CAND_MASTER_ID``
+                                    and ``CAND_MASTER_PORT``
+``cfg_exch_timeout``    in   16     Active ``EXCH_TIMEOUT``
+``epoch``               in   1      Epoch pulse from the servo
+``reseed``              in   1      Pulse from the servo, re-seeds both gates of
+                                    the reference channel
+``ofs_valid``           out  1      Pulse with an accepted offset
+``ofs``                 out  64     Offset in 2^-16 ns, signed
+``sts_ofs``             out  64     Last accepted offset
+``sts_mpd``             out  32     ``mpd_f`` saturated to 0 to 2^32 - 1
+``sts_ofs_big``         out  1      Last Sync pair was beyond two seconds
+``sts_big_sec``         out  32     Seconds of the last big Sync pair, signed
+``sts_big_ns``          out  32     Nanoseconds of that pair, signed
+``cnt_inc``             out  10     Increment pulse of ``XCNT[k]`` on bit k
+``cand_ofs_valid``      out  1      Pulse with an accepted candidate offset
+``sts_cand_valid``      out  1      ``CAND_STS.valid``
+``sts_cand_ofs``        out  64     Last accepted candidate offset
+``sts_cand_mpd``        out  32     Candidate ``mpd_f``, saturated as ``sts_mpd``
+``sts_ref_valid``       out  1      The reference channel has an accepted offset
+                                    since it last restarted
+``cand_cnt_inc``        out  10     Increment pulse of ``CXCNT[k]`` on bit k
+======================  ===  =====  ============================================
 
 The rest of this section describes one channel. For the candidate channel
 read ``CAND_CTRL.port`` for ``REF_PORT`` and the candidate master identity
