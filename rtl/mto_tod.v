@@ -27,18 +27,23 @@ module mto_tod #(
     input wire [  `MTO_SEC_W-1:0] step_sec,
     input wire [   `MTO_NS_W-1:0] step_ns,
     input wire [`MTO_TFRAC_W-1:0] step_frac,
+    input wire                    pstep_valid,
+    input wire [            63:0] pstep_add,
 
-    output wire [`MTO_SEC_W-1:0] tod_sec,
-    output wire [ `MTO_NS_W-1:0] tod_ns,
-    output wire [          31:0] tod_frac,
-    output wire [ `MTO_TS_W-1:0] tod_la,
-    output wire [`MTO_GEN_W-1:0] tod_la_gen,
-    output wire [ `MTO_TS_W-1:0] hist_tod,
-    output wire [`MTO_GEN_W-1:0] hist_gen,
-    output wire [          31:0] tod_res,
-    output wire [          63:0] slew_rem,
-    output wire                  pps,
-    output wire                  per_out
+    output wire [  `MTO_SEC_W-1:0] tod_sec,
+    output wire [   `MTO_NS_W-1:0] tod_ns,
+    output wire [            31:0] tod_frac,
+    output wire [   `MTO_TS_W-1:0] tod_la,
+    output wire [  `MTO_GEN_W-1:0] tod_la_gen,
+    output wire [   `MTO_TS_W-1:0] hist_tod,
+    output wire [  `MTO_GEN_W-1:0] hist_gen,
+    output wire [            31:0] tod_res,
+    output wire [            63:0] slew_rem,
+    output wire [            63:0] pstep_rem,
+    output wire [`MTO_PSTEP_W-1:0] tod_la_pstep,
+    output wire [`MTO_PSTEP_W-1:0] hist_pstep,
+    output wire                    pps,
+    output wire                    per_out
 );
 
   localparam SEC_W = `MTO_SEC_W;
@@ -51,6 +56,7 @@ module mto_tod #(
   localparam MOVE_W = 52;
   localparam PP_W = 50;
   localparam PSUM_W = 67;
+  localparam PSTEP_W = `MTO_PSTEP_W;
 
   // Stage i of the delay line holds the leading TOD of i cycles ago
   localparam LEAD_D = `MTO_TX_LA;
@@ -60,8 +66,6 @@ module mto_tod #(
   localparam BUS_W = SEC_W + NS_W + 32;
   localparam NEAR_W = BUS_W + GEN_W + 1;
   localparam FAR_W = `MTO_TS_W + GEN_W;
-
-  localparam SLEW_SHIFT = 32 - DDMTD_LOG2N;
 
   localparam signed [31:0] NS_PER_SEC = 32'sd1000000000;
   localparam signed [31:0] NS_PER_SEC_NEG = -32'sd1000000000;
@@ -76,77 +80,30 @@ module mto_tod #(
   localparam [15:0] PERIOD_K2 = PERIOD[47:32];
   localparam [15:0] PERIOD_K3 = PERIOD[63:48];
 
-  localparam signed [63:0] SAT_MAX = {1'b0, {63{1'b1}}};
-  localparam signed [63:0] SAT_MIN = {1'b1, {63{1'b0}}};
-
   integer                   i;
 
   // ------------------------------------------------------------------
-  // Slew bookkeeping
+  // Slew and pending step shares
 
-  reg signed  [       63:0] rem_reg;
-  reg signed  [       63:0] rem_next;
-  reg signed  [SHARE_W-1:0] share_reg;
-  reg signed  [SHARE_W-1:0] share_next;
+  wire signed [SHARE_W-1:0] share;
+  wire        [PSTEP_W-1:0] lead_pstep;
 
-  wire signed [       64:0] slew_cap = {33'd0, cfg_slew_max} << SLEW_SHIFT;
-  wire signed [SHARE_W-1:0] slew_cap_neg = -slew_cap[SHARE_W-1:0];
-  wire signed [       64:0] rem_wide = {rem_reg[63], rem_reg};
-
-  // Form the remainder sums as carry-select halves, so the loop is one 32-bit
-  // add and a few muxes deep
-  function [64:0] split_add;
-    input [64:0] x;
-    input [64:0] y;
-    input carry_in;
-    reg [32:0] low;
-    reg [32:0] high;
-    reg [32:0] high_carry;
-    begin
-      low        = {1'b0, x[31:0]} + {1'b0, y[31:0]} + {32'd0, carry_in};
-      high       = x[64:32] + y[64:32];
-      high_carry = x[64:32] + y[64:32] + 33'd1;
-      split_add  = {low[32] ? high_carry : high, low[31:0]};
-    end
-  endfunction
-
-  wire signed [64:0] rem_less = split_add(rem_wide, ~slew_cap, 1'b1);
-  wire signed [64:0] rem_more = split_add(rem_wide, slew_cap, 1'b0);
-  wire signed [64:0] rem_sum = split_add(rem_wide, {slew_add[63], slew_add}, 1'b0);
-
-  always @* begin
-    if (step_valid) begin
-      rem_next   = 64'sd0;
-      share_next = {SHARE_W{1'b0}};
-    end else if (slew_valid) begin
-      // Skip the share in a command cycle to keep the update to one add
-      if (rem_sum[64] != rem_sum[63]) begin
-        rem_next = rem_sum[64] ? SAT_MIN : SAT_MAX;
-      end else begin
-        rem_next = rem_sum[63:0];
-      end
-      share_next = {SHARE_W{1'b0}};
-    end else if (!rem_less[64]) begin
-      rem_next   = rem_less[63:0];
-      share_next = slew_cap[SHARE_W-1:0];
-    end else if (rem_more[64]) begin
-      rem_next   = rem_more[63:0];
-      share_next = slew_cap_neg;
-    end else begin
-      rem_next   = 64'sd0;
-      share_next = rem_reg[SHARE_W-1:0];
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst) begin
-      rem_reg   <= 64'sd0;
-      share_reg <= {SHARE_W{1'b0}};
-    end else begin
-      rem_reg   <= rem_next;
-      share_reg <= share_next;
-    end
-  end
+  mto_tod_slew #(
+      .DDMTD_LOG2N(DDMTD_LOG2N)
+  ) u_slew (
+      .clk         (clk),
+      .rst         (rst),
+      .cfg_slew_max(cfg_slew_max),
+      .slew_valid  (slew_valid),
+      .slew_add    (slew_add),
+      .step_valid  (step_valid),
+      .pstep_valid (pstep_valid),
+      .pstep_add   (pstep_add),
+      .share       (share),
+      .slew_rem    (slew_rem),
+      .pstep_rem   (pstep_rem),
+      .lead_pstep  (lead_pstep)
+  );
 
   // ------------------------------------------------------------------
   // Nominal increment with the rate trim
@@ -287,7 +244,7 @@ module mto_tod #(
       p6_jump_reg     <= 1'b0;
     end else begin
       // Add the slew share
-      p1_delta_reg <= inc_reg + {{(DELTA_W-SHARE_W){share_reg[SHARE_W-1]}}, share_reg};
+      p1_delta_reg <= inc_reg + {{(DELTA_W-SHARE_W){share[SHARE_W-1]}}, share};
 
       // Add the alignment move
       p2_delta_reg <= p1_delta_reg + p2_move;
@@ -403,6 +360,7 @@ module mto_tod #(
 
   reg [NEAR_W-1:0] near_reg[1:LEAD_D];
   reg [FAR_W-1:0] far_reg[LEAD_D+1:HIST_D];
+  reg [PSTEP_W-1:0] pstep_line_reg[1:HIST_D];
 
   wire [BUS_W-1:0] lead_bus = {sec_reg, ns_d1_reg, frac_d2_reg};
   wire [BUS_W-1:0] cur_bus = near_reg[LEAD_D][NEAR_W-1:GEN_W+1];
@@ -427,14 +385,29 @@ module mto_tod #(
     end
   end
 
-  assign tod_sec    = cur_bus[BUS_W-1:NS_W+32];
-  assign tod_ns     = cur_bus[NS_W+31:32];
-  assign tod_frac   = cur_bus[31:0];
-  assign tod_la     = {sec_reg, ns_d1_reg, frac_d2_reg[31:32-`MTO_TFRAC_W]};
-  assign tod_la_gen = lead_gen_reg;
-  assign hist_tod   = far_reg[HIST_D][FAR_W-1:GEN_W];
-  assign hist_gen   = far_reg[HIST_D][GEN_W-1:0];
-  assign slew_rem   = rem_reg;
+  // Pending step of each leading value, kept alongside the history
+  always @(posedge clk) begin
+    if (rst) begin
+      for (i = 1; i <= HIST_D; i = i + 1) begin
+        pstep_line_reg[i] <= {PSTEP_W{1'b0}};
+      end
+    end else begin
+      pstep_line_reg[1] <= lead_pstep;
+      for (i = 2; i <= HIST_D; i = i + 1) begin
+        pstep_line_reg[i] <= pstep_line_reg[i-1];
+      end
+    end
+  end
+
+  assign tod_sec      = cur_bus[BUS_W-1:NS_W+32];
+  assign tod_ns       = cur_bus[NS_W+31:32];
+  assign tod_frac     = cur_bus[31:0];
+  assign tod_la       = {sec_reg, ns_d1_reg, frac_d2_reg[31:32-`MTO_TFRAC_W]};
+  assign tod_la_gen   = lead_gen_reg;
+  assign hist_tod     = far_reg[HIST_D][FAR_W-1:GEN_W];
+  assign hist_gen     = far_reg[HIST_D][GEN_W-1:0];
+  assign tod_la_pstep = lead_pstep;
+  assign hist_pstep   = pstep_line_reg[HIST_D];
 
   // ------------------------------------------------------------------
   // Residue bits 37:6 of (ns x 2^32 + frac) x 25, two cycles ahead

@@ -8,7 +8,11 @@ module mto_tod_chk #(
     input logic [31:0] cfg_slew_max,
     input logic        slew_valid,
     input logic        step_valid,
+    input logic        pstep_valid,
     input logic [63:0] slew_rem,
+    input logic [63:0] pstep_rem,
+    input logic [47:0] tod_la_pstep,
+    input logic [47:0] hist_pstep,
     input logic [47:0] tod_sec,
     input logic [29:0] tod_ns,
     input logic [31:0] tod_frac,
@@ -51,6 +55,8 @@ module mto_tod_chk #(
   assert property (since_reset >= LEAD + HIST |-> hist_tod == $past(tod_la, LEAD + HIST));
   a_hist_gen_delayed :
   assert property (since_reset >= LEAD + HIST |-> hist_gen == $past(tod_la_gen, LEAD + HIST));
+  a_hist_pstep_delayed :
+  assert property (since_reset >= LEAD + HIST |-> hist_pstep == $past(tod_la_pstep, LEAD + HIST));
 
   // The slew remainder drains by at most one share per cycle
   logic signed [64:0] rem_step;
@@ -77,6 +83,8 @@ module mto_tod_chk #(
   )));
   a_step_clears :
   assert property (step_valid |=> slew_rem == 64'd0);
+  a_step_clears_pstep :
+  assert property (step_valid && !pstep_valid |=> pstep_rem == 64'd0);
 
   // Outputs known
   a_known :
@@ -92,7 +100,11 @@ bind mto_tod mto_tod_chk #(
     .cfg_slew_max(cfg_slew_max),
     .slew_valid  (slew_valid),
     .step_valid  (step_valid),
+    .pstep_valid (pstep_valid),
     .slew_rem    (slew_rem),
+    .pstep_rem   (pstep_rem),
+    .tod_la_pstep(tod_la_pstep),
+    .hist_pstep  (hist_pstep),
     .tod_sec     (tod_sec),
     .tod_ns      (tod_ns),
     .tod_frac    (tod_frac),
@@ -103,4 +115,161 @@ bind mto_tod mto_tod_chk #(
     .lead_ns     (ns_reg),
     .pps         (pps),
     .per_out     (per_out)
+);
+
+module mto_tod_slew_chk #(
+    parameter int DDMTD_LOG2N = 14
+) (
+    input logic        clk,
+    input logic        rst,
+    input logic [31:0] cfg_slew_max,
+    input logic        slew_valid,
+    input logic        step_valid,
+    input logic        pstep_valid,
+    input logic [63:0] pstep_rem,
+    input logic [39:0] pshare,
+    input logic [39:0] pmag,
+    input logic [55:0] share
+);
+
+  localparam int WINDOW = 1 << DDMTD_LOG2N;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (rst);
+
+  // Per-cycle limits of a SLEW_MAX value, both in 2^-48 ns
+  function automatic logic signed [127:0] loop_cap(input logic [31:0] m);
+    return 128'(m) <<< (32 - DDMTD_LOG2N);
+  endfunction
+
+  function automatic logic signed [127:0] pend_cap(input logic [31:0] m);
+    logic signed [127:0] c;
+    if (DDMTD_LOG2N <= 15) c = 128'(m) <<< (15 - DDMTD_LOG2N);
+    else c = 128'(m) >>> (DDMTD_LOG2N - 15);
+    return ((c < 1) ? 128'sd1 : c) <<< 16;
+  endfunction
+
+  logic signed [127:0] share_now;
+  logic signed [127:0] pshare_now;
+  logic signed [127:0] pshare_prev;
+  logic signed [127:0] loop_now;
+  logic signed [127:0] pend_now;
+  logic signed [127:0] pend_prev;
+  logic signed [127:0] loop_room;
+
+  assign share_now  = {{72{share[55]}}, share};
+  assign pshare_now = {{72{pshare[39]}}, pshare, 16'd0};
+  assign pend_now   = {{64{pstep_rem[63]}}, pstep_rem};
+
+  always_ff @(posedge clk) begin
+    pshare_prev <= pshare_now;
+    pend_prev   <= pend_now;
+  end
+
+  // Loop part of the share that reaches the TOD together with the pending one
+  assign loop_now = share_now - pshare_prev;
+  assign loop_room = loop_cap($past(cfg_slew_max)) - (pshare_prev < 0 ? -pshare_prev : pshare_prev);
+
+  int unsigned since_reset;
+  always_ff @(posedge clk) begin
+    if (rst) since_reset <= 0;
+    else if (since_reset < 3) since_reset <= since_reset + 1;
+  end
+
+  // The pending share stays within Cp and drains the remainder towards zero
+  a_pshare_cap :
+  assert property (since_reset > 1 |-> (pshare_now < 0 ? -pshare_now : pshare_now) <= pend_cap(
+      $past(cfg_slew_max)
+  ));
+  a_pmag :
+  assert property (pmag == (pshare[39] ? -pshare : pshare));
+  a_pend_drain :
+  assert property (since_reset > 1 && !$past(
+      step_valid
+  ) && !$past(
+      pstep_valid
+  ) |-> (pend_now <<< 16) == (pend_prev <<< 16) - pshare_now &&
+      (pend_now == 0 || pend_now[127] == pend_prev[127]));
+  a_pend_command :
+  assert property (step_valid || pstep_valid |=> pshare == 40'd0);
+
+  // The loop keeps to what the pending share leaves of C
+  a_loop_room :
+  assert property (since_reset > 2 |-> (loop_room <= 0 && loop_now == 0) ||
+                   (loop_now <= loop_room && loop_now >= -loop_room));
+  a_share_cap :
+  assert property (since_reset > 2 |-> (share_now < 0 ? -share_now : share_now) <= ((loop_cap(
+      $past(cfg_slew_max)
+  ) > loop_cap(
+      $past(cfg_slew_max, 2)
+  )) ? loop_cap(
+      $past(cfg_slew_max)
+  ) : loop_cap(
+      $past(cfg_slew_max, 2)
+  )));
+
+  // Movement over every window of 2^N cycles, against the largest SLEW_MAX
+  // in force within the window and the two cycles before it
+  logic signed [127:0] window_sum;
+  logic signed [ 63:0] window_mem    [WINDOW];
+  int unsigned         window_pos;
+  int unsigned         window_fill;
+  logic        [ 31:0] slew_max_prev;
+  logic        [ 31:0] slew_max_old;
+  int unsigned         change_age;
+  logic        [ 31:0] window_max;
+  logic signed [127:0] window_cap;
+
+  always_comb begin
+    window_max = cfg_slew_max;
+    if (slew_max_prev > window_max) window_max = slew_max_prev;
+    if (change_age <= WINDOW + 4 && slew_max_old > window_max) window_max = slew_max_old;
+  end
+  assign window_cap = $signed({96'd0, window_max}) <<< 32;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      window_sum    <= 0;
+      window_pos    <= 0;
+      window_fill   <= 0;
+      slew_max_prev <= cfg_slew_max;
+      slew_max_old  <= cfg_slew_max;
+      change_age    <= WINDOW + 5;
+    end else begin
+      window_sum <= window_sum + share_now -
+          ((window_fill == WINDOW) ? {{64{window_mem[window_pos][63]}}, window_mem[window_pos]} : 0);
+      window_mem[window_pos] <= 64'(share_now);
+      window_pos <= (window_pos == WINDOW - 1) ? 0 : window_pos + 1;
+      if (window_fill < WINDOW) window_fill <= window_fill + 1;
+      slew_max_prev <= cfg_slew_max;
+      if (cfg_slew_max != slew_max_prev) begin
+        slew_max_old <= (change_age <= WINDOW + 4 && slew_max_old > slew_max_prev) ? slew_max_old :
+            slew_max_prev;
+        change_age <= 0;
+      end else if (change_age <= WINDOW + 4) begin
+        change_age <= change_age + 1;
+      end
+    end
+  end
+
+  a_slew_window :
+  assert property (window_sum <= window_cap && window_sum >= -window_cap);
+
+endmodule
+
+bind mto_tod_slew mto_tod_slew_chk #(
+    .DDMTD_LOG2N(DDMTD_LOG2N)
+) u_tod_slew_chk (
+    .clk         (clk),
+    .rst         (rst),
+    .cfg_slew_max(cfg_slew_max),
+    .slew_valid  (slew_valid),
+    .step_valid  (step_valid),
+    .pstep_valid (pstep_valid),
+    .pstep_rem   (pend_reg),
+    .pshare      (pshare_reg),
+    .pmag        (pmag_reg),
+    .share       (share_reg)
 );

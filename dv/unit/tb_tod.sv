@@ -21,6 +21,8 @@ module tb_tod;
   // Command latencies to the leading TOD
   localparam int LAT_TRIM = 8;
   localparam int LAT_SHARE = 7;
+  localparam int LAT_PSHARE = 8;
+  localparam int LAT_PSTEP = 4;
   localparam int LAT_MOVE = 10;
   localparam int LAT_STEP = 5;
   localparam int LAT_GEN = 5;
@@ -47,6 +49,8 @@ module tb_tod;
   logic [47:0] step_sec;
   logic [29:0] step_ns;
   logic [15:0] step_frac;
+  logic pstep_valid;
+  logic [63:0] pstep_add;
 
   wire [47:0] tod_sec;
   wire [29:0] tod_ns;
@@ -57,6 +61,9 @@ module tb_tod;
   wire [7:0] hist_gen;
   wire [31:0] tod_res;
   wire [63:0] slew_rem;
+  wire [63:0] pstep_rem;
+  wire [47:0] tod_la_pstep;
+  wire [47:0] hist_pstep;
   wire pps;
   wire per_out;
 
@@ -83,6 +90,8 @@ module tb_tod;
       .step_sec         (step_sec),
       .step_ns          (step_ns),
       .step_frac        (step_frac),
+      .pstep_valid      (pstep_valid),
+      .pstep_add        (pstep_add),
       .tod_sec          (tod_sec),
       .tod_ns           (tod_ns),
       .tod_frac         (tod_frac),
@@ -92,6 +101,9 @@ module tb_tod;
       .hist_gen         (hist_gen),
       .tod_res          (tod_res),
       .slew_rem         (slew_rem),
+      .pstep_rem        (pstep_rem),
+      .tod_la_pstep     (tod_la_pstep),
+      .hist_pstep       (hist_pstep),
       .pps              (pps),
       .per_out          (per_out)
   );
@@ -134,12 +146,39 @@ module tb_tod;
   bit trim_sched_v[HBUF];
   bit step_sched_v[HBUF];
 
-  // Window of DUT slew shares for the per-epoch bound
+  // Pending step model, pshare in 2^-32 ns
+  logic signed [63:0] pend;
+  logic signed [63:0] pend_hist[HBUF];
+  logic signed [63:0] pshare_hist[HBUF];
+  logic [47:0] pstep_exp_hist[HBUF];
+  logic signed [127:0] inc_free_hist[HBUF];
+  logic [31:0] slew_max_hist[HBUF];
+
+  // Window of DUT slew movement for the per-epoch bound
   logic signed [63:0] share_win[EPOCH];
+  logic [31:0] share_win_max[EPOCH];
   logic signed [127:0] share_win_sum;
   logic signed [63:0] rem_dut_prev;
+  logic signed [63:0] pend_dut_prev;
+  logic signed [63:0] pshare_dut_prev;
   bit rem_cmd_prev;
+  bit pend_cmd_prev;
   int slew_windows;
+  int pend_windows;
+
+  // Exports of the previous cycle
+  logic [93:0] tod_la_prev;
+  logic [47:0] tod_la_pstep_prev;
+
+  // Coverage of the pending step
+  int drain_at_cap;
+  int loop_limited_up;
+  int loop_limited_down;
+  int cap_short;
+  int both_commands;
+  int export_saturated;
+  int rollover_drains;
+  int export_checks;
 
   // Pulse model state
   logic [47:0] pps_due;
@@ -159,7 +198,6 @@ module tb_tod;
   logic [47:0] per_start_sec_q;
   logic [29:0] per_start_ns_q;
   logic [29:0] per_period_q;
-  logic [31:0] slew_max_prev;
 
   function automatic logic signed [127:0] wrap_tod(input logic signed [127:0] t);
     logic signed [127:0] r;
@@ -193,6 +231,55 @@ module tb_tod;
 
   function automatic logic signed [127:0] sext64(input logic [63:0] v);
     return {{64{v[63]}}, v};
+  endfunction
+
+  function automatic logic signed [127:0] sext48(input logic [47:0] v);
+    return {{80{v[47]}}, v};
+  endfunction
+
+  function automatic logic signed [127:0] abs128(input logic signed [127:0] v);
+    return (v < 0) ? -v : v;
+  endfunction
+
+  function automatic logic signed [63:0] pshare_at(input longint k);
+    if (k < 0) return 0;
+    return pshare_hist[k%HBUF];
+  endfunction
+
+  function automatic logic signed [63:0] pend_at(input longint k);
+    if (k < 0) return 0;
+    return pend_hist[k%HBUF];
+  endfunction
+
+  function automatic logic [31:0] slew_max_at(input longint k);
+    if (k < 0) return 32'h0001_0000;
+    return slew_max_hist[k%HBUF];
+  endfunction
+
+  // Per-cycle pending cap max(1, floor(SLEW_MAX x 2^(15-N)))
+  function automatic logic signed [127:0] pend_cap_of(input logic [31:0] m);
+    logic signed [127:0] c;
+    if (LOG2N <= 15) c = 128'(m) <<< (15 - LOG2N);
+    else c = 128'(m) >>> (LOG2N - 15);
+    return (c < 1) ? 128'sd1 : c;
+  endfunction
+
+  // Movement still to come after L(k): pstep_rem(k - 4) and the four shares
+  // formed up to then that join L(k + 1) and later, floored to 2^-16 ns
+  function automatic logic [47:0] pstep_expect(input longint k);
+    logic signed [127:0] p;
+    p = sext64(pend_at(k - LAT_PSTEP));
+    for (longint j = k - LAT_PSHARE + 1; j <= k - LAT_PSTEP; j++) p = p + sext64(pshare_at(j));
+    p = p >>> 16;
+    if (p > 128'sh7FFF_FFFF_FFFF) return 48'h7FFF_FFFF_FFFF;
+    if (p < -(128'sd1 <<< 47)) return 48'h8000_0000_0000;
+    return 48'(p);
+  endfunction
+
+  // Timestamp value in 2^-16 ns
+  function automatic logic signed [127:0] stamp_units(input logic [93:0] t);
+    return 128'(t[93:46]) * 128'sd1000000000 * 128'sd65536 + 128'(t[45:16]) * 128'sd65536 +
+        128'(t[15:0]);
   endfunction
 
   // Seconds a before b, modulo 2^48
@@ -233,12 +320,22 @@ module tb_tod;
   int phase;
   longint next_step;
   logic signed [127:0] step_amount;
+  longint next_pstep;
+  logic [63:0] pstep_amount;
 
   task automatic idle_inputs();
     slew_valid  = 0;
     align_valid = 0;
     trim_valid  = 0;
     step_valid  = 0;
+    pstep_valid = 0;
+  endtask
+
+  // Commit a pending step, with or without a step in the same commit
+  task automatic request_pstep(input logic [63:0] amount);
+    pstep_valid = 1;
+    pstep_add   = amount;
+    if (!step_valid) cfg_gen = cfg_gen + 1;
   endtask
 
   // Set up a step by a signed amount in 2^-48 ns, in the register format
@@ -272,6 +369,13 @@ module tb_tod;
     logic signed [127:0] inc;
     logic signed [127:0] cap;
     logic signed [63:0] share;
+    logic signed [63:0] pshare;
+    logic signed [127:0] total;
+    logic signed [127:0] pcap;
+    logic signed [127:0] drift;
+    logic [31:0] lim_max;
+    logic [47:0] pexp;
+    logic [47:0] hexp;
     logic [47:0] xs;
     logic [29:0] xn;
     logic [37:0] sub38;
@@ -300,6 +404,7 @@ module tb_tod;
     step_sec = 0;
     step_ns = 0;
     step_frac = 0;
+    pstep_add = 0;
     idle_inputs();
 
     for (k = 0; k < HBUF; k++) begin
@@ -312,9 +417,32 @@ module tb_tod;
       step_sched_v[k] = 0;
       trim_sched[k] = 0;
       trim_sched_v[k] = 0;
+      pend_hist[k] = 0;
+      pshare_hist[k] = 0;
+      pstep_exp_hist[k] = 0;
+      inc_free_hist[k] = 0;
+      slew_max_hist[k] = 32'h0001_0000;
     end
-    for (k = 0; k < EPOCH; k++) share_win[k] = 0;
+    for (k = 0; k < EPOCH; k++) begin
+      share_win[k] = 0;
+      share_win_max[k] = 32'h0001_0000;
+    end
     share_win_sum = 0;
+    pend = 0;
+    pend_dut_prev = 0;
+    pshare_dut_prev = 0;
+    pend_cmd_prev = 0;
+    pend_windows = 0;
+    tod_la_prev = 0;
+    tod_la_pstep_prev = 0;
+    drain_at_cap = 0;
+    loop_limited_up = 0;
+    loop_limited_down = 0;
+    cap_short = 0;
+    both_commands = 0;
+    export_saturated = 0;
+    rollover_drains = 0;
+    export_checks = 0;
     lead = 0;
     trim_active = 0;
     rem = 0;
@@ -336,12 +464,12 @@ module tb_tod;
     per_start_sec_q = 0;
     per_start_ns_q = 0;
     per_period_q = 30'd1000;
-    slew_max_prev = 32'h0001_0000;
     trim_gap = 300;
     slew_gap = 500;
     align_gap = 700;
     phase = 0;
     next_step = 0;
+    next_pstep = -1;
 
     $display("tb_tod: reset");
     repeat (5) @(posedge clk);
@@ -377,6 +505,35 @@ module tb_tod;
             $sformatf("hist_gen %0d", hist_gen));
       check(slew_rem == rem, $sformatf("slew_rem %0d expected %0d", $signed(slew_rem), rem));
 
+      // Pending step and the exports that go with the leading and history values
+      pend_hist[cycle%HBUF] = pend;
+      pexp = pstep_expect(cycle);
+      pstep_exp_hist[cycle%HBUF] = pexp;
+      check(pstep_rem == pend, $sformatf("pstep_rem %0d expected %0d", $signed(pstep_rem), pend));
+      check(tod_la_pstep == pexp, $sformatf(
+            "tod_la_pstep %0d expected %0d", $signed(tod_la_pstep), $signed(pexp)));
+      hexp = (cycle >= 28) ? pstep_exp_hist[(cycle-28)%HBUF] : 48'd0;
+      check(hist_pstep == hexp, $sformatf(
+            "hist_pstep %0d expected %0d", $signed(hist_pstep), $signed(hexp)));
+      if (pexp == 48'h7FFF_FFFF_FFFF || pexp == 48'h8000_0000_0000) export_saturated++;
+
+      // The lookahead plus its pending step moves by the increment without the
+      // pending share, to the two flooring errors, within one generation
+      if (cycle > 40 && gen_hist[(cycle-LAT_GEN)%HBUF] == gen_hist[(cycle-LAT_GEN-1)%HBUF] &&
+          pexp != 48'h7FFF_FFFF_FFFF && pexp != 48'h8000_0000_0000 &&
+          tod_la_pstep_prev != 48'h7FFF_FFFF_FFFF && tod_la_pstep_prev != 48'h8000_0000_0000) begin
+        drift = stamp_units(tod_la) - stamp_units(tod_la_prev);
+        if (drift > (TOD_WRAP >>> 33)) drift = drift - (TOD_WRAP >>> 32);
+        if (drift < -(TOD_WRAP >>> 33)) drift = drift + (TOD_WRAP >>> 32);
+        drift = ((drift + sext48(tod_la_pstep) - sext48(tod_la_pstep_prev)) <<< 32) -
+            inc_free_hist[cycle%HBUF];
+        check(drift < (128'sd2 <<< 32) && drift > -(128'sd2 <<< 32), $sformatf(
+              "lookahead with its pending step moved %0d off the free increment", drift));
+        export_checks++;
+      end
+      tod_la_prev = tod_la;
+      tod_la_pstep_prev = tod_la_pstep;
+
       // Residue exactly, and against a real-valued computation
       sub38 = 38'(({34'd0, t_ns(tod_now)} << 32) + {32'd0, f48[47:16]});
       res64 = {26'd0, sub38} * 64'd25;
@@ -390,28 +547,36 @@ module tb_tod;
                 (res_real - cyc > 0.999999) || (cyc - res_real > 0.999999),
           $sformatf("tod_res %f real %f", res_real, cyc));
 
-      // Slew bound from the DUT's own remainder over every epoch-long window
-      if (!rst && cycle > 0 && !rem_cmd_prev) begin
-        share = rem_dut_prev - $signed(slew_rem);
-        check((share <= (64'sd1 <<< 54)) && (share >= -(64'sd1 <<< 54)), "share magnitude");
-      end else begin
-        share = 0;
-      end
-      if (cfg_slew_max != slew_max_prev) begin
-        for (k = 0; k < EPOCH; k++) share_win[k] = 0;
-        share_win_sum = 0;
-      end
-      slew_max_prev = cfg_slew_max;
-      share_win_sum = share_win_sum - share_win[cycle%EPOCH] + share;
-      share_win[cycle%EPOCH] = share;
+      // Slew bound from the DUT's own remainders over every epoch-long window.
+      // The loop share of this cycle and the pending share of the cycle
+      // before join the same leading value.
+      if (cycle > 0 && !rem_cmd_prev) share = rem_dut_prev - $signed(slew_rem);
+      else share = 0;
+      total = sext64(share) + (sext64(pshare_dut_prev) <<< 16);
+      if (cycle > 0 && !pend_cmd_prev) pshare_dut_prev = pend_dut_prev - $signed(pstep_rem);
+      else pshare_dut_prev = 0;
+      lim_max = slew_max_at(cycle - 1);
+      if (slew_max_at(cycle - 2) > lim_max) lim_max = slew_max_at(cycle - 2);
+      cap = 128'(lim_max) <<< (32 - LOG2N);
+      check(total <= cap && total >= -cap, $sformatf(
+            "slew of %0d in one cycle exceeds %0d", total, cap));
+      share_win_sum = share_win_sum - sext64(share_win[cycle%EPOCH]) + total;
+      share_win[cycle%EPOCH] = 64'(total);
+      share_win_max[cycle%EPOCH] = lim_max;
       cap = 128'(cfg_slew_max) <<< 32;
       if (share_win_sum > cap || share_win_sum < -cap) begin
-        check(0, $sformatf("slew of %0d in one epoch exceeds %0d", share_win_sum, cap));
+        // Across a change of SLEW_MAX the largest limit in the window applies
+        for (k = 0; k < EPOCH; k++) if (share_win_max[k] > lim_max) lim_max = share_win_max[k];
+        cap = 128'(lim_max) <<< 32;
+        check(share_win_sum <= cap && share_win_sum >= -cap, $sformatf(
+              "slew of %0d in one epoch exceeds %0d", share_win_sum, cap));
       end
       if (share_win_sum > cap - (cap >>> LOG2N) || share_win_sum < (cap >>> LOG2N) - cap) begin
         slew_windows++;
+        if (pend != 0) pend_windows++;
       end
-      rem_dut_prev = slew_rem;
+      rem_dut_prev  = slew_rem;
+      pend_dut_prev = pstep_rem;
 
       // PPS and periodic output for TOD(cycle)
       half_ahead(tod_now, xs, xn);
@@ -511,8 +676,18 @@ module tb_tod;
           $display("tb_tod: trims, slews and alignment moves");
           phase = 1;
         end
+        3000: begin
+          $display("tb_tod: pending step of 3 ns, SLEW_MAX lowered and raised while it drains");
+          next_pstep   = 3000;
+          pstep_amount = 64'd3 << 32;
+        end
         4000: cfg_slew_max = 32'h0000_0100;
         9000: cfg_slew_max = 32'hFFFF_FFFF;
+        10000: begin
+          $display("tb_tod: pending step of -100 us, cleared by the next step");
+          next_pstep   = 10000;
+          pstep_amount = -(64'd100000 << 32);
+        end
         11000: begin
           $display("tb_tod: step to 5 s");
           next_step   = 11001;
@@ -520,8 +695,10 @@ module tb_tod;
         end
         12000: begin
           $display("tb_tod: step back across a second boundary");
-          next_step   = 12001;
+          next_step = 12001;
           step_amount = -(lead % SEC_UNIT) - 128'sd300 * NS_UNIT + 128'sd123;
+          next_pstep = 12001;
+          pstep_amount = 64'd7 << 32;
         end
         14000: cfg_slew_max = 32'h0000_3000;
         16000: begin
@@ -529,6 +706,32 @@ module tb_tod;
           next_step = 16001;
           step_amount = 128'sd1234567 * SEC_UNIT + (SEC_UNIT - (lead % SEC_UNIT)) -
               128'sd500 * NS_UNIT;
+          $display("tb_tod: with a pending step of -0.2 ns that drains across the second");
+          next_pstep   = 16001;
+          pstep_amount = -64'd858993459;
+        end
+        20000: begin
+          $display("tb_tod: pending steps that saturate high");
+          next_pstep   = 20000;
+          pstep_amount = 64'h7FFF_FFFF_FFFF_FFFF;
+        end
+        20500: begin
+          next_pstep   = 20500;
+          pstep_amount = 64'h4000_0000_0000_0000;
+        end
+        32000: begin
+          $display("tb_tod: pending steps that saturate low");
+          next_pstep   = 32000;
+          pstep_amount = 64'h8000_0000_0000_0000;
+        end
+        32500: begin
+          next_pstep   = 32500;
+          pstep_amount = 64'hC000_0000_0000_0000;
+        end
+        40000: begin
+          $display("tb_tod: pending step of 0.3 ns");
+          next_pstep   = 40000;
+          pstep_amount = 64'd1288490189;
         end
         18000: begin
           $display("tb_tod: periodic output with its start in the past");
@@ -569,6 +772,7 @@ module tb_tod;
         default: ;
       endcase
       if (cycle == next_step) request_step(step_amount);
+      if (cycle == next_pstep) request_pstep(pstep_amount);
 
       // ---------------- model update to the next cycle
       if (trim_valid) begin
@@ -582,8 +786,13 @@ module tb_tod;
       end
       gen_hist[cycle%HBUF] = cfg_gen;
 
-      // Slew share for the next cycle
-      cap = 128'(cfg_slew_max) <<< (32 - LOG2N);
+      // Loop share for the next cycle, limited by the pending share of this one
+      slew_max_hist[cycle%HBUF] = cfg_slew_max;
+      cap = (128'(cfg_slew_max) <<< (32 - LOG2N)) - (abs128(sext64(pshare_at(cycle))) <<< 16);
+      if (cap < 0) begin
+        cap = 0;
+        cap_short++;
+      end
       if (step_valid) begin
         rem = 0;
         share_hist[(cycle+1)%HBUF] = 0;
@@ -599,18 +808,51 @@ module tb_tod;
         else share = rem;
         rem = rem - share;
         share_hist[(cycle+1)%HBUF] = share;
+        if (share != 0 && pshare_at(cycle) != 0) begin
+          if (sext64(share) == cap) loop_limited_up++;
+          if (sext64(share) == -cap) loop_limited_down++;
+        end
       end
       rem_cmd_prev = slew_valid || step_valid;
+
+      // Pending share for the next cycle
+      pcap = pend_cap_of(cfg_slew_max);
+      if (step_valid && pstep_valid) begin
+        pend = pstep_add;
+        pshare_hist[(cycle+1)%HBUF] = 0;
+        both_commands++;
+      end else if (step_valid) begin
+        pend = 0;
+        pshare_hist[(cycle+1)%HBUF] = 0;
+      end else if (pstep_valid) begin
+        tod_now = sext64(pend) + sext64(pstep_add);
+        if (tod_now > 128'sh7FFF_FFFF_FFFF_FFFF) pend = 64'sh7FFF_FFFF_FFFF_FFFF;
+        else if (tod_now < -(128'sd1 <<< 63)) pend = 64'sh8000_0000_0000_0000;
+        else pend = 64'(tod_now);
+        pshare_hist[(cycle+1)%HBUF] = 0;
+      end else begin
+        if (sext64(pend) > pcap) pshare = 64'(pcap);
+        else if (sext64(pend) < -pcap) pshare = 64'(-pcap);
+        else pshare = pend;
+        if (abs128(sext64(pshare)) == pcap) drain_at_cap++;
+        pend = pend - pshare;
+        pshare_hist[(cycle+1)%HBUF] = pshare;
+      end
+      pend_cmd_prev = step_valid || pstep_valid;
 
       // Leading TOD of the next cycle
       cycle++;
       lead_hist[(cycle-1)%HBUF] = lead;
       if (trim_sched_v[cycle%HBUF]) trim_active = trim_sched[cycle%HBUF];
-      trim_sched_v[cycle%HBUF] = 0;
+      trim_sched_v[cycle%HBUF]  = 0;
+      inc_free_hist[cycle%HBUF] = 0;
       if (cycle >= START) begin
         inc = PERIOD + trim_active + move_sched[cycle%HBUF];
         if (cycle - LAT_SHARE >= 0) inc = inc + sext64(share_hist[(cycle-LAT_SHARE)%HBUF]);
         if (step_sched_v[cycle%HBUF]) inc = inc + step_sched[cycle%HBUF];
+        inc_free_hist[cycle%HBUF] = inc;
+        inc = inc + (sext64(pshare_at(cycle - LAT_PSHARE)) <<< 16);
+        if (pend != 0 && t_sec(wrap_tod(lead + inc)) != t_sec(lead)) rollover_drains++;
         lead = wrap_tod(lead + inc);
       end
       jump_hist[cycle%HBUF] = step_sched_v[cycle%HBUF];
@@ -630,8 +872,22 @@ module tb_tod;
     check(pps_fires >= 4, $sformatf("PPS fired %0d times", pps_fires));
     check(per_fires >= 8, $sformatf("periodic output fired %0d times", per_fires));
     check(slew_windows > 0, "no epoch came within one share of the slew bound");
-    $display("tb_tod: PPS %0d, periodic %0d, epochs at the slew bound %0d", pps_fires, per_fires,
-             slew_windows);
+    check(pend_windows > 0, "no epoch at the slew bound while a pending step drained");
+    check(drain_at_cap > 1000, $sformatf("pending step drained at Cp in %0d cycles", drain_at_cap));
+    check(loop_limited_up > 100 && loop_limited_down > 100, $sformatf(
+          "loop share limited in %0d cycles up and %0d down", loop_limited_up, loop_limited_down));
+    check(cap_short > 0, "no cycle with the pending share above a lowered SLEW_MAX");
+    check(both_commands > 0, "no step and pending step in one commit");
+    check(export_saturated > 0, "no saturated pending step export");
+    check(rollover_drains > 0, "no seconds rollover while a pending step drained");
+    check(export_checks > 40000, $sformatf(
+          "pending step exports checked in %0d cycles", export_checks));
+    $display("tb_tod: PPS %0d, periodic %0d, epochs at the slew bound %0d (%0d while draining)",
+             pps_fires, per_fires, slew_windows, pend_windows);
+    $display("tb_tod: drained at Cp %0d, loop limited %0d up and %0d down, %0d below zero",
+             drain_at_cap, loop_limited_up, loop_limited_down, cap_short);
+    $display("tb_tod: step with pending step %0d, saturated exports %0d, rollovers in a drain %0d",
+             both_commands, export_saturated, rollover_drains);
     $display("tb_tod: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_tod: failures");
     $finish;
