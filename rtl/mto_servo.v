@@ -35,6 +35,7 @@ module mto_servo #(
     /* verilator lint_off UNUSEDSIGNAL */
     input wire                   commit_applied,
     /* verilator lint_on UNUSEDSIGNAL */
+    input wire                   commit_handover,
 
     output wire epoch,
 
@@ -47,10 +48,6 @@ module mto_servo #(
     input wire [            NUM_PORTS-1:0] stopped,
     input wire [            NUM_PORTS-1:0] link,
     input wire [                     31:0] tod_res,
-    // Used by reconfiguration, which is not part of this release
-    /* verilator lint_off UNUSEDSIGNAL */
-    input wire [                     63:0] slew_rem,
-    /* verilator lint_on UNUSEDSIGNAL */
     input wire                             ofs_valid,
     input wire [           `MTO_OFS_W-1:0] ofs,
 
@@ -73,10 +70,10 @@ module mto_servo #(
     output wire [ `MTO_FFW_W-1:0] sts_ffw,
     output wire [`MTO_TRIM_W-1:0] sts_trim,
     output wire [           31:0] sts_phase_err,
-    output wire [           31:0] sts_residue
+    output wire [           31:0] sts_residue,
+    output wire                   sts_switchover
 );
 
-  localparam P = NUM_PORTS;
   localparam N = DDMTD_LOG2N;
   localparam PH_W = `MTO_PH_W;
   localparam FDET_W = `MTO_FDET_W;
@@ -113,15 +110,6 @@ module mto_servo #(
   // An FFW change per epoch is within FFW_DMAX, so 33 bits signed
   localparam STEP_W = 33;
 
-  // Eight empty epochs span two beat periods anywhere in range
-  localparam PH_GAP_W = 4;
-  localparam [PH_GAP_W-1:0] PH_GAP_LOST = 4'd8;
-  localparam OFS_GAP_W = 16;
-
-  // Running averages move by 1/16 of the difference per locked epoch
-  localparam AVG_LOG2 = 4;
-  localparam [63:0] AVG_HALF = 64'd1 << (AVG_LOG2 - 1);
-
   // ------------------------------------------------------------------
   // Epoch timer
 
@@ -141,80 +129,63 @@ module mto_servo #(
   assign epoch = epoch_reg;
 
   // ------------------------------------------------------------------
-  // Reference port inputs and the newest fdet and offset of the epoch
+  // Reference port, sampled in the epoch cycle
 
-  localparam PORT_W = (P > 1) ? $clog2(P) : 1;
-  localparam [3:0] PORTS = P[3:0];
+  reg  [       2:0] state_reg;
 
-  wire [PORT_W-1:0] ref_port = ({1'b0, cfg_ref_port} < PORTS) ? cfg_ref_port[PORT_W-1:0] :
-                                                               {PORT_W{1'b0}};
+  wire              pll_mode = state_reg == ST_PLL;
+  wire              hold_mode = state_reg == ST_HOLD;
 
-  wire [PH_W-1:0] ref_ph = ph[PH_W*ref_port+:PH_W];
-  wire [FDET_W-1:0] ref_fdet = fdet[FDET_W*ref_port+:FDET_W];
-  wire ref_fdet_valid = fdet_valid[ref_port];
-  wire ref_usable = link[ref_port] && !stopped[ref_port] && in_range[ref_port];
-  wire ref_ph_sample = ph_sample[ref_port];
+  wire              commit;
+  wire [  PH_W-1:0] smp_ph;
+  wire [  PH_W-1:0] smp_ph_new;
+  wire              smp_ph_ok;
+  wire              smp_ref_ok;
+  wire [      31:0] smp_res;
+  wire [FDET_W-1:0] smp_fdet;
+  wire              smp_fdet_new;
+  wire [ OFS_W-1:0] smp_ofs;
+  wire              smp_ofs_new;
+  wire              ref_lost;
+  wire              ref_change;
+  wire              switchover;
 
-  reg [FDET_W-1:0] fdet_hold_reg;
-  reg fdet_new_reg;
-  reg [OFS_W-1:0] ofs_hold_reg;
-  reg ofs_new_reg;
-  reg ph_seen_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      fdet_hold_reg <= {FDET_W{1'b0}};
-      fdet_new_reg  <= 1'b0;
-      ofs_hold_reg  <= {OFS_W{1'b0}};
-      ofs_new_reg   <= 1'b0;
-      ph_seen_reg   <= 1'b0;
-    end else begin
-      ph_seen_reg <= (ph_seen_reg || ref_ph_sample) && !epoch_reg;
-      if (ref_fdet_valid) begin
-        fdet_hold_reg <= ref_fdet;
-      end
-      fdet_new_reg <= (fdet_new_reg || ref_fdet_valid) && !epoch_reg;
-      if (ofs_valid) begin
-        ofs_hold_reg <= ofs;
-      end
-      ofs_new_reg <= (ofs_new_reg || ofs_valid) && !epoch_reg;
-    end
-  end
-
-  // Sample in the epoch cycle
-  reg [  PH_W-1:0] smp_ph_reg;
-  reg              smp_ph_ok_reg;
-  reg              smp_ref_ok_reg;
-  reg [      31:0] smp_res_reg;
-  reg [FDET_W-1:0] smp_fdet_reg;
-  reg              smp_fdet_new_reg;
-  reg [ OFS_W-1:0] smp_ofs_reg;
-  reg              smp_ofs_new_reg;
-  reg              smp_ph_seen_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      smp_ph_reg       <= {PH_W{1'b0}};
-      smp_ph_ok_reg    <= 1'b0;
-      smp_ref_ok_reg   <= 1'b0;
-      smp_res_reg      <= 32'd0;
-      smp_fdet_reg     <= {FDET_W{1'b0}};
-      smp_fdet_new_reg <= 1'b0;
-      smp_ofs_reg      <= {OFS_W{1'b0}};
-      smp_ofs_new_reg  <= 1'b0;
-      smp_ph_seen_reg  <= 1'b0;
-    end else if (epoch_reg) begin
-      smp_ph_reg       <= ref_ph;
-      smp_ph_ok_reg    <= ph_ok[ref_port];
-      smp_ref_ok_reg   <= ref_usable;
-      smp_res_reg      <= tod_res;
-      smp_fdet_reg     <= ref_fdet_valid ? ref_fdet : fdet_hold_reg;
-      smp_fdet_new_reg <= fdet_new_reg || ref_fdet_valid;
-      smp_ofs_reg      <= ofs_valid ? ofs : ofs_hold_reg;
-      smp_ofs_new_reg  <= ofs_new_reg || ofs_valid;
-      smp_ph_seen_reg  <= ph_seen_reg || ref_ph_sample;
-    end
-  end
+  mto_servo_ref #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_ref (
+      .clk             (clk),
+      .rst             (rst),
+      .epoch           (epoch_reg),
+      .commit          (commit),
+      .pll_mode        (pll_mode),
+      .cfg_ref_port    (cfg_ref_port),
+      .cfg_time_en     (cfg_time_en),
+      .cfg_exch_timeout(cfg_exch_timeout),
+      .commit_handover (commit_handover),
+      .ph              (ph),
+      .ph_ok           (ph_ok),
+      .ph_sample       (ph_sample),
+      .fdet            (fdet),
+      .fdet_valid      (fdet_valid),
+      .in_range        (in_range),
+      .stopped         (stopped),
+      .link            (link),
+      .tod_res         (tod_res),
+      .ofs_valid       (ofs_valid),
+      .ofs             (ofs),
+      .smp_ph          (smp_ph),
+      .smp_ph_new      (smp_ph_new),
+      .smp_ph_ok       (smp_ph_ok),
+      .smp_ref_ok      (smp_ref_ok),
+      .smp_res         (smp_res),
+      .smp_fdet        (smp_fdet),
+      .smp_fdet_new    (smp_fdet_new),
+      .smp_ofs         (smp_ofs),
+      .smp_ofs_new     (smp_ofs_new),
+      .ref_lost        (ref_lost),
+      .ref_change      (ref_change),
+      .switchover      (switchover)
+  );
 
   // ------------------------------------------------------------------
   // Update sequence counter
@@ -233,107 +204,48 @@ module mto_servo #(
     end
   end
 
-  wire                            commit = seq_reg == SEQ_COMMIT;
+  assign commit = seq_reg == SEQ_COMMIT;
 
   // ------------------------------------------------------------------
   // Loop registers
 
-  reg  [                     2:0] state_reg;
   reg  [               FFW_W-1:0] ffw_reg;
   reg  [                    63:0] freq_int_reg;
   reg  [                PH_W-1:0] setpoint_reg;
   reg  [                    63:0] time_int_reg;
   reg  [              TRIM_W-1:0] trim_reg;
   reg  [               OFS_W-1:0] ofs_last_reg;
-  reg  [                     7:0] lock_cnt_reg;
-  reg  [                     7:0] align_cnt_reg;
-  reg                             locked_reg;
-  reg                             aligned_reg;
-  reg  [               FFW_W-1:0] ffw_avg_reg;
-  reg  [              TRIM_W-1:0] trim_avg_reg;
   reg  [                PH_W-1:0] prop_err_reg;
   reg  [              GAIN_W-1:0] prop_kp_reg;
-  reg  [            PH_GAP_W-1:0] ph_gap_reg;
-  reg  [           OFS_GAP_W-1:0] ofs_gap_reg;
+
+  wire                            locked;
+  wire                            aligned;
+  wire [               FFW_W-1:0] ffw_avg;
+  wire [              TRIM_W-1:0] trim_hold;
 
   // ------------------------------------------------------------------
-  // Errors and magnitudes. These and the loop terms below run freely and settle
-  // long before the commit, because their operands hold from the sampling on.
+  // Errors. These and the loop terms below run freely and settle long
+  // before the commit, because their operands hold from the sampling on.
 
   reg  [                PH_W-1:0] err_reg;
-  reg  [                    32:0] err_abs_reg;
-  reg  [                    32:0] res_abs_reg;
   reg  [               OFS_W-1:0] ofs_cur_reg;
-  reg  [                 OFS_W:0] ofs_abs_reg;
   reg                             fdet_small_reg;
-  reg                             lock_in_ph_reg;
-  reg                             lock_out_ph_reg;
-  reg                             lock_in_ofs_reg;
-  reg                             lock_out_ofs_reg;
-  reg                             align_in_reg;
-  reg                             align_out_reg;
 
-  wire [FDET_W-HANDOVER_LOG2-1:0] fdet_high = smp_fdet_reg[FDET_W-1:HANDOVER_LOG2];
-  wire [       HANDOVER_LOG2-1:0] fdet_low = smp_fdet_reg[HANDOVER_LOG2-1:0];
+  wire [FDET_W-HANDOVER_LOG2-1:0] fdet_high = smp_fdet[FDET_W-1:HANDOVER_LOG2];
+  wire [       HANDOVER_LOG2-1:0] fdet_low = smp_fdet[HANDOVER_LOG2-1:0];
 
   always @(posedge clk) begin
-    // Phase error, residue and offset
-    err_reg <= setpoint_reg - smp_ph_reg;
-    ofs_cur_reg <= smp_ofs_new_reg ? smp_ofs_reg : ofs_last_reg;
+    // Phase error and offset
+    err_reg <= setpoint_reg - smp_ph;
+    ofs_cur_reg <= smp_ofs_new ? smp_ofs : ofs_last_reg;
 
-    // Magnitudes
-    err_abs_reg <= err_reg[PH_W-1] ? {1'b0, ~err_reg} + 33'd1 : {1'b0, err_reg};
-    res_abs_reg <= smp_res_reg[31] ? {1'b0, ~smp_res_reg} + 33'd1 : {1'b0, smp_res_reg};
-    ofs_abs_reg <= ofs_cur_reg[OFS_W-1] ? {1'b0, ~ofs_cur_reg} + 1'b1 : {1'b0, ofs_cur_reg};
+    // Handover threshold
     fdet_small_reg <= (fdet_high == {(FDET_W-HANDOVER_LOG2){1'b0}}) ||
                       ((fdet_high == {(FDET_W-HANDOVER_LOG2){1'b1}}) &&
                        (fdet_low != {HANDOVER_LOG2{1'b0}}));
-
-    // Thresholds
-    lock_in_ph_reg <= err_abs_reg < {1'b0, cfg_lock_ph_thr};
-    lock_out_ph_reg <= err_abs_reg > {1'b0, cfg_unlock_ph_thr};
-    lock_in_ofs_reg <= ofs_abs_reg < {33'd0, cfg_lock_ofs_thr};
-    lock_out_ofs_reg <= ofs_abs_reg > {33'd0, cfg_unlock_ofs_thr};
-    align_in_reg <= res_abs_reg < {1'b0, cfg_align_thr};
-    align_out_reg <= res_abs_reg > {1'b0, cfg_unalign_thr};
   end
 
-  // ------------------------------------------------------------------
-  // Reference judgement
-
-  wire pll_mode = state_reg == ST_PLL;
-  wire hold_mode = state_reg == ST_HOLD;
-
-  reg [PH_GAP_W-1:0] ph_gap_new_reg;
-  reg [OFS_GAP_W-1:0] ofs_gap_new_reg;
-  reg ph_lost_reg;
-  reg ofs_lost_reg;
-
-  always @(posedge clk) begin
-    // Gap counts of this epoch
-    if (!pll_mode || smp_ph_seen_reg) begin
-      ph_gap_new_reg <= {PH_GAP_W{1'b0}};
-    end else if (&ph_gap_reg) begin
-      ph_gap_new_reg <= ph_gap_reg;
-    end else begin
-      ph_gap_new_reg <= ph_gap_reg + 1'b1;
-    end
-    if (!pll_mode || smp_ofs_new_reg || !cfg_time_en) begin
-      ofs_gap_new_reg <= {OFS_GAP_W{1'b0}};
-    end else if (&ofs_gap_reg) begin
-      ofs_gap_new_reg <= ofs_gap_reg;
-    end else begin
-      ofs_gap_new_reg <= ofs_gap_reg + 1'b1;
-    end
-
-    // Loss causes other than ref_ok
-    ph_lost_reg <= ph_gap_new_reg >= PH_GAP_LOST;
-    ofs_lost_reg <= cfg_time_en && (cfg_exch_timeout != {OFS_GAP_W{1'b0}}) &&
-                    (ofs_gap_new_reg >= cfg_exch_timeout);
-  end
-
-  wire              ref_lost = !smp_ref_ok_reg || ph_lost_reg || ofs_lost_reg;
-  wire              hold_exit = hold_mode && smp_ref_ok_reg && smp_ph_ok_reg;
+  wire              hold_exit = hold_mode && smp_ref_ok && smp_ph_ok;
   wire              hold_move = (pll_mode && ref_lost) || (hold_mode && !hold_exit);
 
   // ------------------------------------------------------------------
@@ -356,11 +268,11 @@ module mto_servo #(
         mul_gain = cfg_freq_kp;
       end
       SEQ_MUL_FLL: begin
-        mul_operand = {{(64-FDET_W){smp_fdet_reg[FDET_W-1]}}, smp_fdet_reg};
+        mul_operand = {{(64-FDET_W){smp_fdet[FDET_W-1]}}, smp_fdet};
         mul_gain    = cfg_fll_gain;
       end
       SEQ_MUL_AL: begin
-        mul_operand = {{32{smp_res_reg[31]}}, smp_res_reg};
+        mul_operand = {{32{smp_res[31]}}, smp_res};
         mul_gain    = cfg_align_gain;
       end
       SEQ_MUL_TKI: begin
@@ -424,7 +336,7 @@ module mto_servo #(
   // Frequency loop
 
   wire [63:0] ffw_wide = {{(64 - FFW_W) {ffw_reg[FFW_W-1]}}, ffw_reg};
-  wire [63:0] ffw_avg_wide = {{(64 - FFW_W) {ffw_avg_reg[FFW_W-1]}}, ffw_avg_reg};
+  wire [63:0] ffw_avg_wide = {{(64 - FFW_W) {ffw_avg[FFW_W-1]}}, ffw_avg};
   wire [63:0] freq_try;
   wire [63:0] ffw_raw;
   reg  [63:0] raw_a;
@@ -532,12 +444,11 @@ module mto_servo #(
   // ------------------------------------------------------------------
   // Alignment
 
-  wire        [    31:0] align_cap = cfg_align_max[31] ? CAP_LIMIT : cfg_align_max;
-  wire signed [    64:0] align_cap_wide = {33'd0, align_cap};
-  wire signed [    64:0] gain_align_wide = {gain_align_reg[63], gain_align_reg};
+  wire        [31:0] align_cap = cfg_align_max[31] ? CAP_LIMIT : cfg_align_max;
+  wire signed [64:0] align_cap_wide = {33'd0, align_cap};
+  wire signed [64:0] gain_align_wide = {gain_align_reg[63], gain_align_reg};
 
-  reg         [    31:0] align_reg;
-  reg         [PH_W-1:0] setpoint_new_reg;
+  reg         [31:0] align_reg;
 
   always @(posedge clk) begin
     if (gain_align_wide > align_cap_wide) begin
@@ -547,7 +458,6 @@ module mto_servo #(
     end else begin
       align_reg <= gain_align_reg[31:0];
     end
-    setpoint_new_reg <= setpoint_reg + align_reg;
   end
 
   // ------------------------------------------------------------------
@@ -597,103 +507,68 @@ module mto_servo #(
   end
 
   // ------------------------------------------------------------------
-  // Commit at the end of the sequence
+  // Update decision
 
   wire servo_on = cfg_servo_en;
   wire go_free = !servo_on;
   wire go_fll = servo_on && (state_reg == ST_FREE);
-  wire fll_ready = smp_ref_ok_reg && smp_fdet_new_reg;
-  wire handover = servo_on && (state_reg == ST_FLL) && fll_ready && fdet_small_reg && smp_ph_ok_reg;
+  wire fll_ready = smp_ref_ok && smp_fdet_new;
+  wire handover = servo_on && (state_reg == ST_FLL) && fll_ready && fdet_small_reg && smp_ph_ok;
   wire fll_update = servo_on && (state_reg == ST_FLL) && fll_ready && !handover;
-  wire pll_update = servo_on && pll_mode && !ref_lost && smp_ph_ok_reg;
-  wire hold_enter = servo_on && pll_mode && ref_lost;
-  wire hold_stay = servo_on && hold_mode && !hold_exit;
-  wire hold_leave = servo_on && hold_exit;
-  wire time_update = pll_update && cfg_time_en && smp_ofs_new_reg;
+  wire restart = servo_on && (pll_mode || hold_mode) && ref_change && !switchover;
+  wire pll_keep = servo_on && pll_mode && !restart;
+  wire pll_update = pll_keep && !ref_lost && smp_ph_ok;
+  wire hold_enter = pll_keep && ref_lost;
+  wire hold_stay = servo_on && hold_mode && !restart && !hold_exit;
+  wire hold_leave = servo_on && hold_exit && !restart;
+  wire time_update = pll_update && cfg_time_en && smp_ofs_new;
   wire align_update = pll_update && cfg_align_en;
 
-  wire lock_out = lock_out_ph_reg || (cfg_time_en && lock_out_ofs_reg);
-  wire lock_in = lock_in_ph_reg && (!cfg_time_en || lock_in_ofs_reg);
+  // ------------------------------------------------------------------
+  // Setpoint with the switchover rebase and the alignment
 
-  wire [7:0] lock_cnt_inc = (lock_cnt_reg == 8'hFF) ? 8'hFF : lock_cnt_reg + 1'b1;
-  wire [7:0] align_cnt_inc = (align_cnt_reg == 8'hFF) ? 8'hFF : align_cnt_reg + 1'b1;
+  reg [PH_W-1:0] rebase_reg;
+  reg [PH_W-1:0] setpoint_base_reg;
+  reg [PH_W-1:0] setpoint_new_reg;
 
-  reg [7:0] lock_cnt_next;
-  reg locked_next;
-  reg [7:0] align_cnt_next;
-  reg aligned_next;
-
-  always @* begin
-    lock_cnt_next  = 8'd0;
-    locked_next    = 1'b0;
-    align_cnt_next = 8'd0;
-    aligned_next   = 1'b0;
-    if (pll_update) begin
-      // Lock
-      if (lock_out) begin
-        lock_cnt_next = 8'd0;
-        locked_next   = 1'b0;
-      end else if (lock_in) begin
-        lock_cnt_next = lock_cnt_inc;
-        locked_next   = locked_reg || (lock_cnt_inc >= cfg_lock_cnt);
-      end else begin
-        lock_cnt_next = 8'd0;
-        locked_next   = locked_reg;
-      end
-
-      // Alignment status follows the new lock
-      if (!locked_next || align_out_reg) begin
-        align_cnt_next = 8'd0;
-        aligned_next   = 1'b0;
-      end else if (align_in_reg) begin
-        align_cnt_next = align_cnt_inc;
-        aligned_next   = aligned_reg || (align_cnt_inc >= cfg_lock_cnt);
-      end else begin
-        align_cnt_next = 8'd0;
-        aligned_next   = aligned_reg;
-      end
-    end
+  always @(posedge clk) begin
+    // ph[r] - ph[r_old], both of the epoch cycle
+    rebase_reg <= switchover ? smp_ph_new - smp_ph : {PH_W{1'b0}};
+    setpoint_base_reg <= setpoint_reg + rebase_reg;
+    setpoint_new_reg <= setpoint_base_reg + (align_update ? align_reg : 32'd0);
   end
 
   // ------------------------------------------------------------------
-  // Holdover values
+  // Lock status and holdover values
 
-  wire signed [TRIM_W:0] trim_avg_wide = {trim_avg_reg[TRIM_W-1], trim_avg_reg};
-  wire signed [TRIM_W:0] trim_cap_short = trim_cap[TRIM_W:0];
+  mto_servo_lock u_lock (
+      .clk               (clk),
+      .rst               (rst),
+      .cfg_time_en       (cfg_time_en),
+      .cfg_lock_ph_thr   (cfg_lock_ph_thr),
+      .cfg_unlock_ph_thr (cfg_unlock_ph_thr),
+      .cfg_lock_ofs_thr  (cfg_lock_ofs_thr),
+      .cfg_unlock_ofs_thr(cfg_unlock_ofs_thr),
+      .cfg_lock_cnt      (cfg_lock_cnt),
+      .cfg_align_thr     (cfg_align_thr),
+      .cfg_unalign_thr   (cfg_unalign_thr),
+      .cfg_trim_max      (cfg_trim_max),
+      .commit            (commit),
+      .go_free           (go_free),
+      .pll_update        (pll_update),
+      .err               (err_reg),
+      .ofs_cur           (ofs_cur_reg),
+      .res               (smp_res),
+      .ffw_new           (ffw_new_reg),
+      .trim_next         (time_update ? trim_new_reg : trim_reg),
+      .locked            (locked),
+      .aligned           (aligned),
+      .ffw_avg           (ffw_avg),
+      .trim_hold         (trim_hold)
+  );
 
-  reg [TRIM_W-1:0] trim_hold_reg;
-
-  // clamp(trim_avg, A_t)
-  always @(posedge clk) begin
-    if (trim_avg_wide > trim_cap_short) begin
-      trim_hold_reg <= trim_cap[TRIM_W-1:0];
-    end else if (trim_avg_wide < -trim_cap_short) begin
-      trim_hold_reg <= -trim_cap[TRIM_W-1:0];
-    end else begin
-      trim_hold_reg <= trim_avg_reg;
-    end
-  end
-
-  // Running averages, from the values a phase-locked update commits
-  reg  [TRIM_W-1:0] trim_next_reg;
-  reg  [   FFW_W:0] ffw_avg_diff_reg;
-  reg  [  TRIM_W:0] trim_avg_diff_reg;
-  reg  [ FFW_W-1:0] ffw_avg_new_reg;
-  reg  [TRIM_W-1:0] trim_avg_new_reg;
-
-  wire [   FFW_W:0] ffw_avg_round = ffw_avg_diff_reg + AVG_HALF[FFW_W:0];
-  wire [  TRIM_W:0] trim_avg_round = trim_avg_diff_reg + AVG_HALF[TRIM_W:0];
-
-  always @(posedge clk) begin
-    trim_next_reg <= time_update ? trim_new_reg : trim_reg;
-    ffw_avg_diff_reg <= {ffw_new_reg[FFW_W-1], ffw_new_reg} - {ffw_avg_reg[FFW_W-1], ffw_avg_reg};
-    trim_avg_diff_reg <= {trim_next_reg[TRIM_W-1], trim_next_reg} -
-                         {trim_avg_reg[TRIM_W-1], trim_avg_reg};
-    ffw_avg_new_reg <= ffw_avg_reg +
-                       {{AVG_LOG2{ffw_avg_round[FFW_W]}}, ffw_avg_round[FFW_W-1:AVG_LOG2]};
-    trim_avg_new_reg <= trim_avg_reg +
-                        {{AVG_LOG2{trim_avg_round[TRIM_W]}}, trim_avg_round[TRIM_W-1:AVG_LOG2]};
-  end
+  // ------------------------------------------------------------------
+  // Commit at the end of the sequence
 
   reg            slew_valid_reg;
   reg [    63:0] slew_add_reg;
@@ -701,6 +576,7 @@ module mto_servo #(
   reg [    31:0] align_move_reg;
   reg            trim_valid_reg;
   reg            reseed_reg;
+  reg            switchover_reg;
   reg            ref_ok_reg;
   reg [PH_W-1:0] phase_err_reg;
   reg [    31:0] residue_reg;
@@ -714,41 +590,35 @@ module mto_servo #(
       time_int_reg    <= 64'd0;
       trim_reg        <= {TRIM_W{1'b0}};
       ofs_last_reg    <= {OFS_W{1'b0}};
-      lock_cnt_reg    <= 8'd0;
-      align_cnt_reg   <= 8'd0;
-      locked_reg      <= 1'b0;
-      aligned_reg     <= 1'b0;
       slew_valid_reg  <= 1'b0;
       slew_add_reg    <= 64'd0;
       align_valid_reg <= 1'b0;
       align_move_reg  <= 32'd0;
       trim_valid_reg  <= 1'b0;
       reseed_reg      <= 1'b0;
+      switchover_reg  <= 1'b0;
       ref_ok_reg      <= 1'b0;
       phase_err_reg   <= {PH_W{1'b0}};
       residue_reg     <= 32'd0;
-      ffw_avg_reg     <= {FFW_W{1'b0}};
-      trim_avg_reg    <= {TRIM_W{1'b0}};
       prop_err_reg    <= {PH_W{1'b0}};
       prop_kp_reg     <= {GAIN_W{1'b0}};
-      ph_gap_reg      <= {PH_GAP_W{1'b0}};
-      ofs_gap_reg     <= {OFS_GAP_W{1'b0}};
     end else begin
       slew_valid_reg  <= commit && time_update;
       align_valid_reg <= commit && align_update;
       trim_valid_reg  <= commit;
-      reseed_reg      <= commit && (handover || hold_leave);
+      reseed_reg      <= commit && (handover || hold_leave || restart);
+      switchover_reg  <= commit && servo_on && switchover;
 
       if (commit) begin
-        ofs_last_reg  <= ofs_cur_reg;
-        ref_ok_reg    <= smp_ref_ok_reg;
-        residue_reg   <= smp_res_reg;
-        lock_cnt_reg  <= lock_cnt_next;
-        locked_reg    <= locked_next;
-        align_cnt_reg <= align_cnt_next;
-        aligned_reg   <= aligned_next;
-        ph_gap_reg    <= ph_gap_new_reg;
-        ofs_gap_reg   <= ofs_gap_new_reg;
+        ofs_last_reg <= ofs_cur_reg;
+        ref_ok_reg   <= smp_ref_ok;
+        residue_reg  <= smp_res;
+
+        // Every update that stays in PLL or enters HOLD from it keeps the
+        // rebased setpoint
+        if (pll_keep) begin
+          setpoint_reg <= setpoint_new_reg;
+        end
 
         // State and frequency loop
         if (go_free) begin
@@ -758,15 +628,13 @@ module mto_servo #(
           setpoint_reg <= {PH_W{1'b0}};
           time_int_reg <= 64'd0;
           trim_reg     <= {TRIM_W{1'b0}};
-          ffw_avg_reg  <= {FFW_W{1'b0}};
-          trim_avg_reg <= {TRIM_W{1'b0}};
           prop_err_reg <= {PH_W{1'b0}};
           prop_kp_reg  <= {GAIN_W{1'b0}};
-        end else if (go_fll) begin
+        end else if (go_fll || restart) begin
           state_reg <= ST_FLL;
         end else if (handover) begin
           state_reg    <= ST_PLL;
-          setpoint_reg <= smp_ph_reg;
+          setpoint_reg <= smp_ph;
           freq_int_reg <= ffw_wide;
           prop_err_reg <= {PH_W{1'b0}};
           prop_kp_reg  <= cfg_freq_kp;
@@ -784,23 +652,11 @@ module mto_servo #(
           end else begin
             freq_int_reg <= freq_try;
           end
-          if (align_update) begin
-            setpoint_reg <= setpoint_new_reg;
-          end
-
-          // Averages follow the loop until lock, then run slowly
-          if (locked_next) begin
-            ffw_avg_reg  <= ffw_avg_new_reg;
-            trim_avg_reg <= trim_avg_new_reg;
-          end else begin
-            ffw_avg_reg  <= ffw_new_reg;
-            trim_avg_reg <= trim_next_reg;
-          end
         end else if (hold_enter || hold_stay) begin
           state_reg    <= ST_HOLD;
           ffw_reg      <= ffw_new_reg;
-          trim_reg     <= trim_hold_reg;
-          time_int_reg <= {{(64 - TRIM_W) {trim_hold_reg[TRIM_W-1]}}, trim_hold_reg};
+          trim_reg     <= trim_hold;
+          time_int_reg <= {{(64 - TRIM_W) {trim_hold[TRIM_W-1]}}, trim_hold};
         end else if (hold_leave) begin
           state_reg <= ST_FLL;
         end
@@ -861,12 +717,13 @@ module mto_servo #(
   // Status
 
   assign sts_servo_state = state_reg;
-  assign sts_locked      = locked_reg;
-  assign sts_aligned     = aligned_reg;
+  assign sts_locked      = locked;
+  assign sts_aligned     = aligned;
   assign sts_ref_ok      = ref_ok_reg;
   assign sts_ffw         = ffw_reg;
   assign sts_trim        = trim_reg;
   assign sts_phase_err   = phase_err_reg;
   assign sts_residue     = residue_reg;
+  assign sts_switchover  = switchover_reg;
 
 endmodule

@@ -16,6 +16,7 @@ module mto_servo_chk #(
     input logic [ 2:0] sts_servo_state,
     input logic        sts_locked,
     input logic        sts_aligned,
+    input logic        sts_switchover,
     input logic [39:0] sts_ffw,
     input logic [31:0] cfg_ffw_dmax,
     input logic [31:0] prop_err,
@@ -39,6 +40,7 @@ module mto_servo_chk #(
   logic               hold_entry;
   logic               hold_exit;
   logic               handover;
+  logic               restart;
 
   always_ff @(posedge clk) begin
     ffw_prev   <= sts_ffw;
@@ -49,6 +51,7 @@ module mto_servo_chk #(
   assign hold_entry = hold_now && state_prev != ST_HOLD;
   assign hold_exit = sts_servo_state == ST_FLL && state_prev == ST_HOLD;
   assign handover = sts_servo_state == ST_PLL && state_prev == ST_FLL;
+  assign restart = sts_servo_state == ST_FLL && state_prev == ST_PLL;
 
   assign ffw_step = $signed({sts_ffw[39], sts_ffw}) - $signed({ffw_prev[39], ffw_prev});
   assign ffw_step_abs = ffw_step[40] ? -ffw_step : ffw_step;
@@ -78,7 +81,15 @@ module mto_servo_chk #(
   a_align_with_update :
   assert property (align_valid |-> trim_valid);
   a_reseed_with_update :
-  assert property (exch_reseed |-> trim_valid && (handover || hold_exit));
+  assert property (exch_reseed |-> trim_valid && (handover || hold_exit || restart));
+
+  // A switchover keeps the loops in PLL, or enters holdover when the new
+  // reference is lost, and never re-seeds the exchange
+  a_switchover_with_update :
+  assert property (sts_switchover |-> trim_valid && state_prev == ST_PLL && !exch_reseed &&
+                   (sts_servo_state == ST_PLL || sts_servo_state == ST_HOLD));
+  a_switchover_pulse :
+  assert property (sts_switchover |=> !sts_switchover);
 
   // State codes and status
   a_state_legal :
@@ -105,7 +116,7 @@ module mto_servo_chk #(
   a_aligned_locked :
   assert property (sts_aligned |-> sts_locked);
   a_known :
-  assert property (!$isunknown({slew_valid, align_valid, trim_valid, exch_reseed}));
+  assert property (!$isunknown({slew_valid, align_valid, trim_valid, exch_reseed, sts_switchover}));
 
 endmodule
 
@@ -145,6 +156,7 @@ bind mto_servo mto_servo_chk #(
     .sts_servo_state(sts_servo_state),
     .sts_locked     (sts_locked),
     .sts_aligned    (sts_aligned),
+    .sts_switchover (sts_switchover),
     .sts_ffw        (sts_ffw),
     .cfg_ffw_dmax   (cfg_ffw_dmax),
     .prop_err       (prop_err_reg),
