@@ -828,8 +828,9 @@ cycle k, then TOD(c) = L(c - 12), ``tod_la`` in cycle k is L(k) and
 
 The leading TOD holds 48-bit seconds, nanoseconds and a 48-bit fraction of a
 nanosecond. The arithmetic below is in 2^-48 ns, and the seconds wrap modulo
-2^48. Each cycle adds the nominal period, the rate trim, the slew share and,
-when one is due, an alignment move or a step::
+2^48. Each cycle adds the nominal period, the rate trim, the slew share (of
+the loop and of a pending step) and, when one is due, an alignment move or a
+step::
 
    L(k) = L(k-1) + T48 + trim + share + move + step
    T48  = 2 x 2^48 + MTO_T_FRAC48
@@ -863,6 +864,8 @@ Command in cycle v   First value with   Amount
                                         ``step_sec`` signed
 Slew share of        L(k + 7)           share(k), once
 cycle k
+Pending share of     L(k + 8)           pshare(k) x 2^16, once
+cycle k
 ===================  =================  =====================================
 
 The alignment move uses the same rounded period as the count, so a move of a
@@ -894,7 +897,8 @@ C = ``SLEW_MAX`` x 2^(32-N), taken from the active ``SLEW_MAX`` of cycle k.
 Because 32 - N >= 16, C is exact and 2^N x C = ``SLEW_MAX`` x 2^32, so in any
 2^N consecutive cycles the slew moves the TOD by at most ``SLEW_MAX`` (in
 2^-16 ns). A command cycle takes no share. A step clears ``slew_rem``, but
-shares already formed still reach the TOD.
+shares already formed still reach the TOD. While a pending step drains, C is
+reduced by the pending share (see Pending step in the TOD).
 
 Residue
 ^^^^^^^
@@ -919,6 +923,9 @@ Signal             Dir  Width  Meaning
 ``hist_gen``       out  8
 ``tod_res``        out  32     Residue of the current TOD, signed
 ``slew_rem``       out  64     Remaining slew
+``pstep_rem``      out  64     Remaining pending step (``PSTEP``)
+``tod_la_pstep``   out  48     Pending step after ``tod_la``
+``hist_pstep``     out  48     Pending step after ``hist_tod``
 ``cfg_slew_max``   in   32     Active ``SLEW_MAX``
 ``cfg_gen``        in   8      Active generation
 =================  ===  =====  ==========================================
@@ -1215,7 +1222,8 @@ uses these inputs:
 ==========================  ================================================
 Input                       Value used
 ==========================  ================================================
-Reference port              ``cfg_ref_port`` in cycle E
+Reference port              ``cfg_ref_port`` in cycle E, or in cycle E + 1
+                            for a switchover
 ``ph``, ``ph_ok``           Of the reference port in cycle E
 ``link``, ``stopped``,      Of the reference port in cycle E
 ``in_range``
@@ -1241,6 +1249,9 @@ one-cycle pulses in cycle E + 64. The latency is the same whatever the state
 and the enables. ``trim_valid`` is issued at every epoch with the trim
 register, ``slew_valid`` only when the time loop runs and ``align_valid`` only
 when the alignment runs.
+
+A ``REF_PORT`` change is a ``cfg_ref_port`` in cycle E + 1 that differs from
+the one in cycle E.
 
 The reference is usable (``ref_ok``) when ``link`` is high, ``stopped`` is
 low and ``in_range`` is high.
@@ -1283,6 +1294,9 @@ any        ``servo_en`` clear               Clear ``ffw``, ``I_f``, ``sp``,
                                             without the FFW rate limit. Go
                                             to FREE
 FREE       ``servo_en`` set                 Go to FLL
+PLL, HOLD  ``REF_PORT`` change that is not  Restart: pulse ``exch_reseed``,
+           a switchover                     go to FLL. The FFW does not
+                                            move
 FLL        not ``ref_ok``                   Hold
 FLL        new ``fdet`` with ``|fdet|`` <   Handover: ``sp`` = ``ph``,
            2^(37-N), and ``ph_ok``          ``I_f`` = ``ffw``, pulse
@@ -1499,6 +1513,7 @@ Signal               Width  Value
 ``sts_trim``         40     ``trim``
 ``sts_phase_err``    32     e of the last phase-locked update
 ``sts_residue``      32     r of the last epoch
+``sts_switchover``   1      Pulse in cycle E + 64 of a switchover update
 ===================  =====  ===============================================
 
 FFW output
@@ -1543,19 +1558,33 @@ Condition in k         ``pstep_rem`` in k + 1                      pshare(k + 1)
 otherwise              pstep_rem - pshare(k + 1)                   clamp(pstep_rem, Cp)
 =====================  ==========================================  ==========
 
-Cp = max(1, floor(``SLEW_MAX`` x 2^(15-N))) in 2^-32 ns, which is at most
-half of the per-cycle slew limit C. pshare(k) x 2^16 joins the loop's slew
-share in the increment of the same leading value, and the loop's share is
-limited to C - |pshare(k) x 2^16| in that cycle, so the two together never
-move the TOD by more than ``SLEW_MAX`` in any 2^N consecutive cycles. The
-loop keeps at least half of its budget while a pending step drains.
+Cp = max(1, floor(``SLEW_MAX`` x 2^(15-N))) in 2^-32 ns, with ``SLEW_MAX``
+of cycle k. Cp x 2^16 is half of the per-cycle slew limit C (rounded down at
+N = 16), except for ``SLEW_MAX`` = 1 at N = 16, where it equals C.
+
+pshare(k) reaches the same leading value as the loop's share of cycle k + 1
+(see Commands), and that loop share is limited to C - \|pshare(k) x 2^16\|,
+with C of cycle k, or to zero when this is negative. The two together
+therefore never move the TOD by more than ``SLEW_MAX`` in any 2^N consecutive
+cycles, and the loop keeps at least C - Cp x 2^16 while a pending step drains.
+The pending share joins one cycle after a loop share formed in the same cycle,
+so that the loop's limit comes from a register. For the same reason a pending
+share formed in the cycle before ``SLEW_MAX`` is lowered still uses the old
+Cp, and in the windows that contain the change the larger of the two values is
+the bound.
 
 ``pstep_valid`` comes from ``mto_regs`` in the same cycle as ``step_valid``
 would (the first cycle in which ``cfg_gen`` shows the generation of the
-commit), and the first leading value of the new generation is the first one
-after the new ``pstep_rem``. ``tod_la_pstep`` in cycle k is floor(pstep_rem
-/ 2^16) (2^-16 ns, 48 bits signed, saturated) after L(k) is formed, that is
-the movement still to come after the leading value of cycle k.
+commit). ``tod_la_pstep`` in cycle k is floor(P(k) / 2^16), saturated to
+48 bits signed (2^-16 ns), with
+
+   P(k) = pstep_rem(k - 4) + pshare(k - 7) + pshare(k - 6) + pshare(k - 5)
+   + pshare(k - 4)
+
+P(k) is the movement still to come after L(k), with every command up to cycle
+k - 5 included. A step in cycle k - 5 is the last one that reaches L(k), so
+with ``pstep_valid`` in cycle v, L(v + 5) is both the first value of the new
+generation and the first whose pending step includes ``pstep_add``.
 ``hist_pstep`` is ``tod_la_pstep`` of 28 cycles earlier, so it belongs to
 ``hist_tod``.
 
@@ -1603,21 +1632,31 @@ Switchover
 
 You qualify a new reference on the candidate channel while the servo follows
 the old one, and then commit ``REF_PORT`` (with ``MASTER_ID`` and
-``MASTER_PORT`` of the new master) in one commit. At the commit epoch the
-servo rebases the phase setpoint so that the phase error and the FFW hold:
+``MASTER_PORT`` of the new master) in one commit. An update is a switchover
+when ``servo_en`` is set, the update starts in PLL and ``commit_handover`` is
+high in cycle E + 1. Before the phase error is formed, the servo rebases the
+phase setpoint so that the phase error and the FFW hold:
 
    sp = (sp + ph[r] - ph[r_old]) mod 2^32
 
-with both phases of cycle E. This replaces nothing else in the update: the
-state stays PLL, ``locked`` and ``aligned`` keep their values, ``exch_reseed``
-is not pulsed, and the update then runs as usual on port r. The status
-output ``sts_switchover`` pulses in cycle E + 64 and sets
-``IRQ_STATUS.switchover``. The reference channel restarts on the new port
-(see Gates) and the offset difference is removed by the pending step.
+Both phases are those of cycle E, r is ``cfg_ref_port`` in cycle E + 1 and
+r_old the one in cycle E. The update then runs as usual on port r, so it
+takes ``ph``, ``ph_ok``, ``link``, ``stopped``, ``in_range`` and the phase
+sample flag of port r. e equals the error against r_old, the alignment adds
+to the rebased ``sp``, and a holdover entry or a hold keeps the rebased
+``sp``. The switchover itself changes nothing else: the state stays PLL unless
+the usual rules leave it, ``locked``, ``aligned`` and the gap counts are not
+cleared, and ``exch_reseed`` is not pulsed. ``sts_switchover`` pulses in
+cycle E + 64 and sets ``IRQ_STATUS.switchover``. The reference channel
+restarts on the new port (see Gates) and the offset difference is removed by
+the pending step.
 
-A ``REF_PORT`` change that is not a qualified switchover restarts
-acquisition: an update in PLL or HOLD goes to FLL as a holdover exit does,
-with the FFW, ``I_f`` and ``I_t`` unchanged, and pulses ``exch_reseed``.
+``commit_handover`` has no effect on an update that starts in FREE, FLL or
+HOLD. A ``REF_PORT`` change that is not a switchover restarts acquisition, as
+in the States table. An update in PLL or HOLD goes to FLL as a holdover exit
+does, with the FFW, ``I_f`` and ``I_t`` unchanged, and pulses
+``exch_reseed``. An update in FLL still uses the old port, and the port of
+cycle E + 1 is used from the next epoch on.
 
 Merge windows and the SDC
 ^^^^^^^^^^^^^^^^^^^^^^^^^
