@@ -468,7 +468,7 @@ module tb_tod;
     slew_gap = 500;
     align_gap = 700;
     phase = 0;
-    next_step = 0;
+    next_step = -1;
     next_pstep = -1;
 
     $display("tb_tod: reset");
