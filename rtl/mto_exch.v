@@ -17,6 +17,11 @@ module mto_exch #(
     input  wire [                     7:0] cfg_reseed_cnt,
     input  wire [                     3:0] cfg_dly_filt,
     input  wire [          `MTO_GEN_W-1:0] cfg_gen,
+    input  wire                            cfg_cand_en,
+    input  wire [                     2:0] cfg_cand_port,
+    input  wire [                    79:0] cfg_cand_master_id,
+    input  wire [                    15:0] cfg_exch_timeout,
+    input  wire                            epoch,
     input  wire                            reseed,
     input  wire [           NUM_PORTS-1:0] s_rx_valid,
     input  wire [`MTO_RXR_W*NUM_PORTS-1:0] s_rx_rec,
@@ -29,100 +34,161 @@ module mto_exch #(
     output wire                            sts_ofs_big,
     output wire [                    31:0] sts_big_sec,
     output wire [                    31:0] sts_big_ns,
-    output wire [                     7:0] cnt_inc
+    output wire [                     9:0] cnt_inc,
+    output wire                            cand_ofs_valid,
+    output wire                            sts_cand_valid,
+    output wire [                    63:0] sts_cand_ofs,
+    output wire [                    31:0] sts_cand_mpd,
+    output wire                            sts_ref_valid,
+    output wire [                     9:0] cand_cnt_inc
 );
 
   localparam RXR_W = `MTO_RXR_W;
   localparam TXR_W = `MTO_TXR_W;
   localparam GEN_W = `MTO_GEN_W;
 
-  integer             p;
-
-  reg                 rx_valid_reg;
-  reg                 rx_valid_next;
-  reg     [RXR_W-1:0] rx_rec_reg;
-  reg     [RXR_W-1:0] rx_rec_next;
-  reg                 tx_valid_reg;
-  reg                 tx_valid_next;
-  reg     [TXR_W-1:0] tx_rec_reg;
-  reg     [TXR_W-1:0] tx_rec_next;
-  reg     [GEN_W-1:0] gen_reg;
-  reg     [      2:0] ref_port_reg;
-  reg     [     31:0] asym_reg;
-  reg     [     31:0] asym_next;
-
-  wire                change;
-  wire    [     15:0] own_port_number;
-
-  // Select the reference port
-  always @* begin
-    rx_valid_next = 1'b0;
-    rx_rec_next   = rx_rec_reg;
-    tx_valid_next = 1'b0;
-    tx_rec_next   = tx_rec_reg;
-    asym_next     = asym_reg;
-    for (p = 0; p < NUM_PORTS; p = p + 1) begin
-      if ({29'd0, cfg_ref_port} == p) begin
-        rx_valid_next = s_rx_valid[p];
-        tx_valid_next = s_tx_valid[p];
-        asym_next     = cfg_asym[32*p+:32];
-        if (s_rx_valid[p]) begin
-          rx_rec_next = s_rx_rec[RXR_W*p+:RXR_W];
-        end
-        if (s_tx_valid[p]) begin
-          tx_rec_next = s_tx_rec[TXR_W*p+:TXR_W];
-        end
-      end
-    end
-  end
+  reg [GEN_W-1:0] gen_reg;
+  reg [      2:0] ref_port_reg;
+  reg [      2:0] cand_port_reg;
+  reg             cand_en_reg;
+  reg             epoch_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      rx_valid_reg <= 1'b0;
-      tx_valid_reg <= 1'b0;
-      gen_reg      <= {GEN_W{1'b0}};
-      ref_port_reg <= 3'd0;
+      gen_reg       <= {GEN_W{1'b0}};
+      ref_port_reg  <= 3'd0;
+      cand_port_reg <= 3'd0;
+      cand_en_reg   <= 1'b0;
+      epoch_reg     <= 1'b0;
     end else begin
-      rx_valid_reg <= rx_valid_next;
-      tx_valid_reg <= tx_valid_next;
-      gen_reg      <= cfg_gen;
-      ref_port_reg <= cfg_ref_port;
+      gen_reg       <= cfg_gen;
+      ref_port_reg  <= cfg_ref_port;
+      cand_port_reg <= cfg_cand_port;
+      cand_en_reg   <= cfg_cand_en;
+      epoch_reg     <= epoch;
     end
-    rx_rec_reg <= rx_rec_next;
-    tx_rec_reg <= tx_rec_next;
-    asym_reg   <= asym_next;
   end
 
-  // Restart the channel on a new generation or reference
-  assign change          = (cfg_gen != gen_reg) || (cfg_ref_port != ref_port_reg);
-  assign own_port_number = {13'd0, ref_port_reg} + 16'd1;
+  // Restart a channel on a new generation or port, hold the candidate while disabled
+  wire gen_change = (cfg_gen != gen_reg);
+  wire ref_clear = gen_change || (cfg_ref_port != ref_port_reg);
+  wire        cand_clear = gen_change || (cfg_cand_port != cand_port_reg) ||
+                           (cfg_cand_en != cand_en_reg) || !cfg_cand_en;
+  wire [15:0] ref_port_number = {13'd0, ref_port_reg} + 16'd1;
+  wire [15:0] cand_port_number = {13'd0, cand_port_reg} + 16'd1;
+
+  // Reference channel
+  wire ref_rx_valid;
+  wire [RXR_W-1:0] ref_rx_rec;
+  wire ref_tx_valid;
+  wire [TXR_W-1:0] ref_tx_rec;
+  wire [31:0] ref_asym;
+
+  mto_exch_sel #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_ref_sel (
+      .clk       (clk),
+      .rst       (rst),
+      .port      (cfg_ref_port),
+      .cfg_asym  (cfg_asym),
+      .s_rx_valid(s_rx_valid),
+      .s_rx_rec  (s_rx_rec),
+      .s_tx_valid(s_tx_valid),
+      .s_tx_rec  (s_tx_rec),
+      .m_rx_valid(ref_rx_valid),
+      .m_rx_rec  (ref_rx_rec),
+      .m_tx_valid(ref_tx_valid),
+      .m_tx_rec  (ref_tx_rec),
+      .m_asym    (ref_asym)
+  );
 
   mto_exch_chan u_chan (
-      .clk           (clk),
-      .rst           (rst),
-      .clear         (change),
-      .reseed        (reseed),
-      .cfg_gen       (gen_reg),
-      .cfg_domain    (cfg_domain),
-      .cfg_master_id (cfg_master_id),
-      .cfg_own_id    ({cfg_own_clock_id, own_port_number}),
-      .cfg_asym      (asym_reg),
-      .cfg_dly_gate  (cfg_dly_gate),
-      .cfg_ofs_gate  (cfg_ofs_gate),
-      .cfg_reseed_cnt(cfg_reseed_cnt),
-      .cfg_dly_filt  (cfg_dly_filt),
-      .s_rx_valid    (rx_valid_reg),
-      .s_rx_rec      (rx_rec_reg),
-      .s_tx_valid    (tx_valid_reg),
-      .s_tx_rec      (tx_rec_reg),
-      .ofs_valid     (ofs_valid),
-      .ofs           (ofs),
-      .sts_ofs       (sts_ofs),
-      .sts_mpd       (sts_mpd),
-      .sts_ofs_big   (sts_ofs_big),
-      .sts_big_sec   (sts_big_sec),
-      .sts_big_ns    (sts_big_ns),
-      .cnt_inc       (cnt_inc)
+      .clk             (clk),
+      .rst             (rst),
+      .clear           (ref_clear),
+      .reseed          (reseed),
+      .cfg_gen         (gen_reg),
+      .cfg_domain      (cfg_domain),
+      .cfg_master_id   (cfg_master_id),
+      .cfg_own_id      ({cfg_own_clock_id, ref_port_number}),
+      .cfg_asym        (ref_asym),
+      .cfg_dly_gate    (cfg_dly_gate),
+      .cfg_ofs_gate    (cfg_ofs_gate),
+      .cfg_reseed_cnt  (cfg_reseed_cnt),
+      .cfg_dly_filt    (cfg_dly_filt),
+      .cfg_exch_timeout(cfg_exch_timeout),
+      .epoch           (epoch_reg),
+      .s_rx_valid      (ref_rx_valid),
+      .s_rx_rec        (ref_rx_rec),
+      .s_tx_valid      (ref_tx_valid),
+      .s_tx_rec        (ref_tx_rec),
+      .ofs_valid       (ofs_valid),
+      .ofs             (ofs),
+      .sts_ofs         (sts_ofs),
+      .sts_mpd         (sts_mpd),
+      .sts_ofs_big     (sts_ofs_big),
+      .sts_big_sec     (sts_big_sec),
+      .sts_big_ns      (sts_big_ns),
+      .sts_valid       (sts_ref_valid),
+      .cnt_inc         (cnt_inc)
   );
+
+  // Candidate channel
+  wire             cand_rx_valid;
+  wire [RXR_W-1:0] cand_rx_rec;
+  wire             cand_tx_valid;
+  wire [TXR_W-1:0] cand_tx_rec;
+  wire [     31:0] cand_asym;
+
+  mto_exch_sel #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_cand_sel (
+      .clk       (clk),
+      .rst       (rst),
+      .port      (cfg_cand_port),
+      .cfg_asym  (cfg_asym),
+      .s_rx_valid(s_rx_valid),
+      .s_rx_rec  (s_rx_rec),
+      .s_tx_valid(s_tx_valid),
+      .s_tx_rec  (s_tx_rec),
+      .m_rx_valid(cand_rx_valid),
+      .m_rx_rec  (cand_rx_rec),
+      .m_tx_valid(cand_tx_valid),
+      .m_tx_rec  (cand_tx_rec),
+      .m_asym    (cand_asym)
+  );
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  mto_exch_chan u_cand (
+      .clk             (clk),
+      .rst             (rst),
+      .clear           (cand_clear),
+      .reseed          (1'b0),
+      .cfg_gen         (gen_reg),
+      .cfg_domain      (cfg_domain),
+      .cfg_master_id   (cfg_cand_master_id),
+      .cfg_own_id      ({cfg_own_clock_id, cand_port_number}),
+      .cfg_asym        (cand_asym),
+      .cfg_dly_gate    (cfg_dly_gate),
+      .cfg_ofs_gate    (cfg_ofs_gate),
+      .cfg_reseed_cnt  (cfg_reseed_cnt),
+      .cfg_dly_filt    (cfg_dly_filt),
+      .cfg_exch_timeout(cfg_exch_timeout),
+      .epoch           (epoch_reg),
+      .s_rx_valid      (cand_rx_valid),
+      .s_rx_rec        (cand_rx_rec),
+      .s_tx_valid      (cand_tx_valid),
+      .s_tx_rec        (cand_tx_rec),
+      .ofs_valid       (cand_ofs_valid),
+      .ofs             (),
+      .sts_ofs         (sts_cand_ofs),
+      .sts_mpd         (sts_cand_mpd),
+      .sts_ofs_big     (),
+      .sts_big_sec     (),
+      .sts_big_ns      (),
+      .sts_valid       (sts_cand_valid),
+      .cnt_inc         (cand_cnt_inc)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
 endmodule

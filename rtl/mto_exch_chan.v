@@ -16,6 +16,8 @@ module mto_exch_chan (
     input  wire [          31:0] cfg_ofs_gate,
     input  wire [           7:0] cfg_reseed_cnt,
     input  wire [           3:0] cfg_dly_filt,
+    input  wire [          15:0] cfg_exch_timeout,
+    input  wire                  epoch,
     input  wire                  s_rx_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [`MTO_RXR_W-1:0] s_rx_rec,
@@ -29,11 +31,13 @@ module mto_exch_chan (
     output wire                  sts_ofs_big,
     output wire [          31:0] sts_big_sec,
     output wire [          31:0] sts_big_ns,
-    output wire [           7:0] cnt_inc
+    output wire                  sts_valid,
+    output wire [           9:0] cnt_inc
 );
 
   localparam TS_W = `MTO_TS_W;
   localparam WTS_W = `MTO_WTS_W;
+  localparam PSTEP_W = `MTO_PSTEP_W;
   // Pair operand {sec 48, ns 32, frac 16}
   localparam OPD_W = 96;
   localparam KIND_SYNC = 1'b0;
@@ -74,9 +78,12 @@ module mto_exch_chan (
   reg [63:0] rx_corr_reg;
   reg [WTS_W-1:0] rx_body_reg;
   reg [TS_W-1:0] rx_ts_reg;
+  reg [PSTEP_W-1:0] rx_pstep_reg;
   reg tx_keep_reg;
   reg [15:0] tx_seq_reg;
   reg [TS_W-1:0] tx_ts_reg;
+  reg [PSTEP_W-1:0] tx_pstep_reg;
+  reg epoch_reg;
 
   reg [1:0] backlog_reg;
   reg [1:0] backlog_next;
@@ -89,9 +96,11 @@ module mto_exch_chan (
     if (rst || clear) begin
       rx_keep_reg <= 1'b0;
       tx_keep_reg <= 1'b0;
+      epoch_reg   <= 1'b0;
     end else begin
       rx_keep_reg <= rx_used && rx_pass;
       tx_keep_reg <= tx_used && tx_pass;
+      epoch_reg   <= epoch;
     end
     if (rx_used) begin
       rx_sync_reg     <= rx_is_sync;
@@ -102,10 +111,12 @@ module mto_exch_chan (
       rx_corr_reg     <= s_rx_rec[`MTO_PR_CORR];
       rx_body_reg     <= s_rx_rec[`MTO_PR_BODY_TS];
       rx_ts_reg       <= s_rx_rec[`MTO_RXR_TS];
+      rx_pstep_reg    <= s_rx_rec[`MTO_RXR_PSTEP];
     end
     if (tx_used) begin
-      tx_seq_reg <= s_tx_rec[`MTO_TXR_SEQ_ID];
-      tx_ts_reg  <= s_tx_rec[`MTO_TXR_TS];
+      tx_seq_reg   <= s_tx_rec[`MTO_TXR_SEQ_ID];
+      tx_ts_reg    <= s_tx_rec[`MTO_TXR_TS];
+      tx_pstep_reg <= s_tx_rec[`MTO_TXR_PSTEP];
     end
   end
 
@@ -133,13 +144,10 @@ module mto_exch_chan (
   reg [15:0] held_sync_seq_reg;
   reg [TS_W-1:0] held_sync_ts_reg;
   reg [63:0] held_sync_corr_reg;
+  reg [PSTEP_W-1:0] held_sync_pstep_reg;
   reg last_seq_valid_reg;
   reg last_seq_valid_next;
   reg [15:0] last_seq_reg;
-  reg held_req_valid_reg;
-  reg held_req_valid_next;
-  reg [15:0] held_req_seq_reg;
-  reg [TS_W-1:0] held_req_ts_reg;
 
   reg pair_valid_reg;
   reg pair_valid_next;
@@ -153,6 +161,8 @@ module mto_exch_chan (
   reg [63:0] pair_c1_next;
   reg [63:0] pair_c2_reg;
   reg [63:0] pair_c2_next;
+  reg [PSTEP_W-1:0] pair_p_reg;
+  reg [PSTEP_W-1:0] pair_p_next;
   reg stale_fup_reg;
   reg stale_dresp_reg;
   reg gap_reg;
@@ -163,7 +173,32 @@ module mto_exch_chan (
   wire gap = sync_in && last_seq_valid_reg && (rx_seq_reg != last_seq_reg + 16'd1);
   wire one_step = sync_in && !rx_two_step_reg;
   wire fup_match = fup_in && held_sync_valid_reg && (rx_seq_reg == held_sync_seq_reg);
-  wire dresp_match = dresp_in && held_req_valid_reg && (rx_seq_reg == held_req_seq_reg);
+
+  // Match Delay_Resps against the Delay_Req table
+  wire dresp_match;
+  wire [TS_W-1:0] dreq_ts;
+  wire [PSTEP_W-1:0] dreq_pstep;
+  wire dreq_evict;
+  wire dreq_expire;
+
+  mto_exch_dreq u_dreq (
+      .clk             (clk),
+      .rst             (rst),
+      .clear           (clear),
+      .cfg_exch_timeout(cfg_exch_timeout),
+      .epoch           (epoch_reg),
+      .s_req_valid     (tx_keep_reg),
+      .s_req_seq       (tx_seq_reg),
+      .s_req_ts        (tx_ts_reg),
+      .s_req_pstep     (tx_pstep_reg),
+      .s_resp_valid    (dresp_in),
+      .s_resp_seq      (rx_seq_reg),
+      .m_match         (dresp_match),
+      .m_ts            (dreq_ts),
+      .m_pstep         (dreq_pstep),
+      .evict_inc       (dreq_evict),
+      .expire_inc      (dreq_expire)
+  );
 
   // Widen timestamps to the pair operand
   wire [OPD_W-1:0] rx_ts_opd = {
@@ -176,20 +211,20 @@ module mto_exch_chan (
     held_sync_ts_reg[`MTO_TS_NS],
     held_sync_ts_reg[`MTO_TS_FRAC]
   };
-  wire [OPD_W-1:0] held_req_opd = {
-    held_req_ts_reg[`MTO_TS_SEC], 2'b00, held_req_ts_reg[`MTO_TS_NS], held_req_ts_reg[`MTO_TS_FRAC]
+  wire [OPD_W-1:0] dreq_opd = {
+    dreq_ts[`MTO_TS_SEC], 2'b00, dreq_ts[`MTO_TS_NS], dreq_ts[`MTO_TS_FRAC]
   };
 
   always @* begin
     held_sync_valid_next = held_sync_valid_reg;
     last_seq_valid_next  = last_seq_valid_reg;
-    held_req_valid_next  = held_req_valid_reg;
     pair_valid_next      = one_step || fup_match || dresp_match;
     pair_kind_next       = KIND_SYNC;
     pair_a_next          = rx_ts_opd;
     pair_b_next          = rx_body_opd;
     pair_c1_next         = rx_corr_reg;
     pair_c2_next         = 64'd0;
+    pair_p_next          = rx_pstep_reg;
 
     // Hold a two-step Sync, drop any older one
     if (sync_in) begin
@@ -203,17 +238,15 @@ module mto_exch_chan (
       pair_a_next          = held_sync_opd;
       pair_c1_next         = held_sync_corr_reg;
       pair_c2_next         = rx_corr_reg;
+      pair_p_next          = held_sync_pstep_reg;
     end
 
-    // Complete a delay pair before a new Delay_Req replaces the held one
+    // Complete a delay pair from the table entry
     if (dresp_match) begin
-      held_req_valid_next = 1'b0;
-      pair_kind_next      = KIND_DELAY;
-      pair_a_next         = rx_body_opd;
-      pair_b_next         = held_req_opd;
-    end
-    if (tx_keep_reg) begin
-      held_req_valid_next = 1'b1;
+      pair_kind_next = KIND_DELAY;
+      pair_a_next    = rx_body_opd;
+      pair_b_next    = dreq_opd;
+      pair_p_next    = dreq_pstep;
     end
   end
 
@@ -221,7 +254,6 @@ module mto_exch_chan (
     if (rst || clear) begin
       held_sync_valid_reg <= 1'b0;
       last_seq_valid_reg  <= 1'b0;
-      held_req_valid_reg  <= 1'b0;
       pair_valid_reg      <= 1'b0;
       stale_fup_reg       <= 1'b0;
       stale_dresp_reg     <= 1'b0;
@@ -229,21 +261,17 @@ module mto_exch_chan (
     end else begin
       held_sync_valid_reg <= held_sync_valid_next;
       last_seq_valid_reg  <= last_seq_valid_next;
-      held_req_valid_reg  <= held_req_valid_next;
       pair_valid_reg      <= pair_valid_next;
       stale_fup_reg       <= fup_in && !fup_match;
       stale_dresp_reg     <= dresp_in && !dresp_match;
       gap_reg             <= gap;
     end
     if (sync_in) begin
-      held_sync_seq_reg  <= rx_seq_reg;
-      held_sync_ts_reg   <= rx_ts_reg;
-      held_sync_corr_reg <= rx_corr_reg;
-      last_seq_reg       <= rx_seq_reg;
-    end
-    if (tx_keep_reg) begin
-      held_req_seq_reg <= tx_seq_reg;
-      held_req_ts_reg  <= tx_ts_reg;
+      held_sync_seq_reg   <= rx_seq_reg;
+      held_sync_ts_reg    <= rx_ts_reg;
+      held_sync_corr_reg  <= rx_corr_reg;
+      held_sync_pstep_reg <= rx_pstep_reg;
+      last_seq_reg        <= rx_seq_reg;
     end
     if (pair_valid_next) begin
       pair_kind_reg <= pair_kind_next;
@@ -251,6 +279,7 @@ module mto_exch_chan (
       pair_b_reg    <= pair_b_next;
       pair_c1_reg   <= pair_c1_next;
       pair_c2_reg   <= pair_c2_next;
+      pair_p_reg    <= pair_p_next;
     end
   end
 
@@ -272,6 +301,7 @@ module mto_exch_chan (
       .s_b      (pair_b_reg),
       .s_c1     (pair_c1_reg),
       .s_c2     (pair_c2_reg),
+      .s_p      (pair_p_reg),
       .m_valid  (diff_valid),
       .m_kind   (diff_kind),
       .m_big    (diff_big),
@@ -309,6 +339,7 @@ module mto_exch_chan (
       .sts_ofs_big   (sts_ofs_big),
       .sts_big_sec   (sts_big_sec),
       .sts_big_ns    (sts_big_ns),
+      .sts_valid     (sts_valid),
       .dly_outlier   (dly_outlier),
       .ofs_outlier   (ofs_outlier),
       .reseed_inc    (gate_reseed),
@@ -316,6 +347,8 @@ module mto_exch_chan (
   );
 
   assign cnt_inc = {
+    dreq_expire,
+    dreq_evict,
     offset_sent,
     gate_reseed,
     ofs_outlier,

@@ -1,27 +1,32 @@
 // Marettimo-PTP exchange timestamp difference
 
+`include "mto_defs.vh"
+
 module mto_exch_diff (
-    input  wire        clk,
-    input  wire        rst,
-    input  wire        clear,
-    input  wire        s_valid,
-    input  wire        s_kind,
-    input  wire [95:0] s_a,
-    input  wire [95:0] s_b,
-    input  wire [63:0] s_c1,
-    input  wire [63:0] s_c2,
-    output wire        m_valid,
-    output wire        m_kind,
-    output wire        m_big,
-    output wire [63:0] m_x,
-    output wire [31:0] m_big_sec,
-    output wire [31:0] m_big_ns
+    input  wire                    clk,
+    input  wire                    rst,
+    input  wire                    clear,
+    input  wire                    s_valid,
+    input  wire                    s_kind,
+    input  wire [            95:0] s_a,
+    input  wire [            95:0] s_b,
+    input  wire [            63:0] s_c1,
+    input  wire [            63:0] s_c2,
+    input  wire [`MTO_PSTEP_W-1:0] s_p,
+    output wire                    m_valid,
+    output wire                    m_kind,
+    output wire                    m_big,
+    output wire [            63:0] m_x,
+    output wire [            31:0] m_big_sec,
+    output wire [            31:0] m_big_ns
 );
 
   localparam [34:0] NS_ONE_SEC = 35'd1000000000;
   localparam [34:0] NS_TWO_SEC = 35'd2000000000;
   localparam [31:0] SEC_MAX = 32'h7FFF_FFFF;
   localparam [31:0] SEC_MIN = 32'h8000_0000;
+  localparam KIND_SYNC = 1'b0;
+  localparam PSTEP_W = `MTO_PSTEP_W;
 
   // Operand fields {sec 48, ns 32, frac 16}
   wire [47:0] a_sec = s_a[95:48];
@@ -35,20 +40,31 @@ module mto_exch_diff (
   wire [24:0] sec_lo_diff = {1'b0, a_sec[23:0]} - {1'b0, b_sec[23:0]};
   wire [32:0] ns_diff = {1'b0, a_ns} - {1'b0, b_ns};
   wire [16:0] frac_diff = {1'b0, a_frac} - {1'b0, b_frac};
-  wire [32:0] corr_lo_sum = {1'b0, s_c1[31:0]} + {1'b0, s_c2[31:0]};
 
-  reg         s1_valid_reg;
-  reg         s1_kind_reg;
-  reg  [23:0] s1_sec_lo_reg;
-  reg         s1_sec_borrow_reg;
-  reg  [23:0] s1_a_sec_hi_reg;
-  reg  [23:0] s1_b_sec_hi_reg;
-  reg  [32:0] s1_ns_diff_reg;
-  reg  [15:0] s1_frac_reg;
-  reg         s1_frac_borrow_reg;
-  reg  [32:0] s1_corr_lo_reg;
-  reg  [31:0] s1_c1_hi_reg;
-  reg  [31:0] s1_c2_hi_reg;
+  // Fold the pending step into the correction
+  //
+  // C - Q takes -p for a Sync pair and +p for a delay pair. The +1 of the
+  // negation rides in the free low bit of the carry-save carry word.
+  wire [63:0] p_ext = {{(64 - PSTEP_W) {s_p[PSTEP_W-1]}}, s_p};
+  wire [63:0] q_opd = (s_kind == KIND_SYNC) ? ~p_ext : p_ext;
+  wire [63:0] csa_sum = s_c1 ^ s_c2 ^ q_opd;
+  wire [62:0] csa_maj = (s_c1[62:0] & s_c2[62:0]) | (s_c1[62:0] & q_opd[62:0]) |
+                        (s_c2[62:0] & q_opd[62:0]);
+  wire [63:0] csa_carry = {csa_maj, s_kind == KIND_SYNC};
+  wire [32:0] corr_lo_sum = {1'b0, csa_sum[31:0]} + {1'b0, csa_carry[31:0]};
+
+  reg s1_valid_reg;
+  reg s1_kind_reg;
+  reg [23:0] s1_sec_lo_reg;
+  reg s1_sec_borrow_reg;
+  reg [23:0] s1_a_sec_hi_reg;
+  reg [23:0] s1_b_sec_hi_reg;
+  reg [32:0] s1_ns_diff_reg;
+  reg [15:0] s1_frac_reg;
+  reg s1_frac_borrow_reg;
+  reg [32:0] s1_corr_lo_reg;
+  reg [31:0] s1_corr_sum_hi_reg;
+  reg [31:0] s1_corr_carry_hi_reg;
 
   always @(posedge clk) begin
     if (rst || clear) begin
@@ -57,24 +73,24 @@ module mto_exch_diff (
       s1_valid_reg <= s_valid;
     end
     if (s_valid) begin
-      s1_kind_reg        <= s_kind;
-      s1_sec_lo_reg      <= sec_lo_diff[23:0];
-      s1_sec_borrow_reg  <= sec_lo_diff[24];
-      s1_a_sec_hi_reg    <= a_sec[47:24];
-      s1_b_sec_hi_reg    <= b_sec[47:24];
-      s1_ns_diff_reg     <= ns_diff;
-      s1_frac_reg        <= frac_diff[15:0];
-      s1_frac_borrow_reg <= frac_diff[16];
-      s1_corr_lo_reg     <= corr_lo_sum;
-      s1_c1_hi_reg       <= s_c1[63:32];
-      s1_c2_hi_reg       <= s_c2[63:32];
+      s1_kind_reg          <= s_kind;
+      s1_sec_lo_reg        <= sec_lo_diff[23:0];
+      s1_sec_borrow_reg    <= sec_lo_diff[24];
+      s1_a_sec_hi_reg      <= a_sec[47:24];
+      s1_b_sec_hi_reg      <= b_sec[47:24];
+      s1_ns_diff_reg       <= ns_diff;
+      s1_frac_reg          <= frac_diff[15:0];
+      s1_frac_borrow_reg   <= frac_diff[16];
+      s1_corr_lo_reg       <= corr_lo_sum;
+      s1_corr_sum_hi_reg   <= csa_sum[63:32];
+      s1_corr_carry_hi_reg <= csa_carry[63:32];
     end
   end
 
   // Subtract high seconds, apply the fraction borrow
   wire [24:0] sec_hi_diff = {1'b0, s1_a_sec_hi_reg} - {1'b0, s1_b_sec_hi_reg} - {24'd0, s1_sec_borrow_reg};
   wire [33:0] ns_adj = {s1_ns_diff_reg[32], s1_ns_diff_reg} - {33'd0, s1_frac_borrow_reg};
-  wire [31:0] corr_hi_sum = s1_c1_hi_reg + s1_c2_hi_reg + {31'd0, s1_corr_lo_reg[32]};
+  wire [31:0] corr_hi_sum = s1_corr_sum_hi_reg + s1_corr_carry_hi_reg + {31'd0, s1_corr_lo_reg[32]};
 
   reg s2_valid_reg;
   reg s2_kind_reg;

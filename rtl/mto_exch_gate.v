@@ -23,6 +23,7 @@ module mto_exch_gate (
     output wire        sts_ofs_big,
     output wire [31:0] sts_big_sec,
     output wire [31:0] sts_big_ns,
+    output wire        sts_valid,
     output wire        dly_outlier,
     output wire        ofs_outlier,
     output wire        reseed_inc,
@@ -358,6 +359,7 @@ module mto_exch_gate (
   reg [63:0] ofs_reg;
   reg        ofs_outlier_reg;
   reg        ofs_restart_reg;
+  reg        ofs_seen_reg;
   reg [31:0] sts_mpd_reg;
 
   always @(posedge clk) begin
@@ -365,6 +367,7 @@ module mto_exch_gate (
       ofs_valid_reg   <= 1'b0;
       ofs_outlier_reg <= 1'b0;
       ofs_restart_reg <= 1'b0;
+      ofs_seen_reg    <= 1'b0;
       ofs_seed_reg    <= 1'b1;
       ofs_count_reg   <= 8'd0;
     end else begin
@@ -373,6 +376,9 @@ module mto_exch_gate (
       ofs_restart_reg <= ofs_restart;
       ofs_seed_reg    <= ofs_seed_next;
       ofs_count_reg   <= ofs_count_next;
+      if (ofs_take) begin
+        ofs_seen_reg <= 1'b1;
+      end
     end
     if (rst) begin
       ofs_reg  <= 64'd0;
@@ -403,6 +409,7 @@ module mto_exch_gate (
   assign sts_ofs_big = big_reg;
   assign sts_big_sec = big_sec_reg;
   assign sts_big_ns  = big_ns_reg;
+  assign sts_valid   = ofs_seen_reg;
   assign dly_outlier = dly_outlier_reg;
   assign ofs_outlier = ofs_outlier_reg;
   assign reseed_inc  = dly_restart_reg || ofs_restart_reg;

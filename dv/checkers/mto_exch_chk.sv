@@ -19,7 +19,8 @@ module mto_exch_chk (
     input logic        ofs_valid,
     input logic [63:0] ofs,
     input logic [63:0] sts_ofs,
-    input logic [ 7:0] cnt_inc
+    input logic        sts_valid,
+    input logic [ 9:0] cnt_inc
 );
 
   default clocking cb @(posedge clk);
@@ -61,7 +62,113 @@ module mto_exch_chk (
   a_ofs_known :
   assert property (ofs_valid |-> !$isunknown(ofs));
   a_cnt_known :
-  assert property (!$isunknown(cnt_inc) && !$isunknown(ofs_valid));
+  assert property (!$isunknown(cnt_inc) && !$isunknown(ofs_valid) && !$isunknown(sts_valid));
+
+  // Valid status follows the accepted offsets
+  a_valid_with_ofs :
+  assert property (ofs_valid |-> sts_valid);
+  a_valid_rises_with_ofs :
+  assert property ($rose(sts_valid) |-> ofs_valid);
+
+  // A restart silences the channel from the next cycle
+  a_clear_quiet :
+  assert property (clear |=> (cnt_inc == 10'd0) && !ofs_valid && !sts_valid);
+
+endmodule
+
+module mto_exch_dreq_chk #(
+    parameter int ENTRIES = 4
+) (
+    input logic                       clk,
+    input logic                       rst,
+    input logic                       clear,
+    input logic                       epoch,
+    input logic                       s_req_valid,
+    input logic                       s_resp_valid,
+    input logic [        ENTRIES-1:0] valid_reg,
+    input logic [     ENTRIES*16-1:0] seq_reg,
+    input logic [ENTRIES*ENTRIES-1:0] older_reg,
+    input logic [        ENTRIES-1:0] resp_hit,
+    input logic [        ENTRIES-1:0] req_hit,
+    input logic [        ENTRIES-1:0] expire,
+    input logic [        ENTRIES-1:0] write,
+    input logic                       evict,
+    input logic [                2:0] expire_sum,
+    input logic [                2:0] expire_left,
+    input logic                       m_match,
+    input logic                       evict_inc,
+    input logic                       expire_inc
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (rst);
+
+  function automatic bit seq_unique(input logic [ENTRIES-1:0] valid,
+                                    input logic [ENTRIES*16-1:0] seq);
+    for (int i = 0; i < ENTRIES; i++)
+    for (int j = i + 1; j < ENTRIES; j++)
+    if (valid[i] && valid[j] && (seq[16*i+:16] == seq[16*j+:16])) return 0;
+    return 1;
+  endfunction
+
+  // Strict total order: antisymmetric, complete and transitive
+  function automatic bit order_ok(input logic [ENTRIES*ENTRIES-1:0] older);
+    for (int i = 0; i < ENTRIES; i++)
+    for (int j = 0; j < ENTRIES; j++) begin
+      if (i == j) continue;
+      if (older[ENTRIES*i+j] == older[ENTRIES*j+i]) return 0;
+      for (int k = 0; k < ENTRIES; k++)
+      if (k != i && k != j && older[ENTRIES*i+j] && older[ENTRIES*j+k] && !older[ENTRIES*i+k])
+        return 0;
+    end
+    return 1;
+  endfunction
+
+  // Table contents
+  a_seq_unique :
+  assert property (seq_unique(valid_reg, seq_reg))
+  else $error("mto_exch_dreq: two valid entries share a sequenceId");
+  a_order :
+  assert property (order_ok(older_reg))
+  else $error("mto_exch_dreq: write order is not a total order");
+  a_known :
+  assert property (!$isunknown(valid_reg) && !$isunknown(older_reg));
+
+  // One entry per record
+  a_resp_onehot :
+  assert property ($onehot0(resp_hit));
+  a_req_onehot :
+  assert property ($onehot0(req_hit));
+  a_write_onehot :
+  assert property ($onehot0(write));
+  a_write_with_req :
+  assert property ((write != '0) == s_req_valid);
+  a_match :
+  assert property (m_match == (resp_hit != '0));
+
+  // Eviction only from a full table that nothing releases
+  a_evict_full :
+  assert property (evict |-> (&valid_reg) && (resp_hit == '0) && (expire == '0) && (req_hit == '0));
+  a_evict_oldest :
+  assert property (evict |-> $onehot(write));
+
+  // Expiry only at an epoch, never of a matched entry
+  a_expire_epoch :
+  assert property ((expire != '0) |-> epoch);
+  a_expire_not_matched :
+  assert property ((expire & resp_hit) == '0);
+
+  // Counts stay bounded, so every expiry is emitted within four cycles
+  a_expire_sum :
+  assert property (expire_sum <= 3'd4);
+  a_expire_backlog :
+  assert property (expire_left <= 3'd3);
+
+  // A restart empties the table without counting
+  a_clear_empty :
+  assert property (clear |=> (valid_reg == '0) && !evict_inc && !expire_inc);
 
 endmodule
 
@@ -84,5 +191,28 @@ bind mto_exch_chan mto_exch_chk u_exch_chk (
     .ofs_valid     (ofs_valid),
     .ofs           (ofs),
     .sts_ofs       (sts_ofs),
+    .sts_valid     (sts_valid),
     .cnt_inc       (cnt_inc)
+);
+
+bind mto_exch_dreq mto_exch_dreq_chk u_dreq_chk (
+    .clk         (clk),
+    .rst         (rst),
+    .clear       (clear),
+    .epoch       (epoch),
+    .s_req_valid (s_req_valid),
+    .s_resp_valid(s_resp_valid),
+    .valid_reg   (valid_reg),
+    .seq_reg     (seq_reg),
+    .older_reg   (older_reg),
+    .resp_hit    (resp_hit),
+    .req_hit     (req_hit),
+    .expire      (expire),
+    .write       (write),
+    .evict       (evict),
+    .expire_sum  (expire_sum),
+    .expire_left (expire_left),
+    .m_match     (m_match),
+    .evict_inc   (evict_inc),
+    .expire_inc  (expire_inc)
 );

@@ -9,7 +9,10 @@ module tb_exch;
   localparam int P = 4;
   localparam int RXR_W = `MTO_RXR_W;
   localparam int TXR_W = `MTO_TXR_W;
-  localparam int MAX_CYCLES = 1000000;
+  localparam int PSTEP_W = `MTO_PSTEP_W;
+  localparam int CNT_W = 10;
+  localparam int ENTRIES = 4;
+  localparam int MAX_CYCLES = 2000000;
 
   typedef logic signed [127:0] i128_t;
 
@@ -19,7 +22,21 @@ module tb_exch;
   // Message identities
   localparam logic [63:0] MASTER_CLOCK = 64'h0011_22FF_FE33_4455;
   localparam logic [15:0] MASTER_PORT = 16'd1;
+  localparam logic [63:0] CAND_CLOCK = 64'h0066_77FF_FE88_99AA;
+  localparam logic [15:0] CAND_PORT = 16'd3;
   localparam logic [63:0] OWN_CLOCK = 64'hAABB_CCFF_FEDD_EE00;
+
+  // Counter slots
+  localparam int K_FILT = 0;
+  localparam int K_STALE_FUP = 1;
+  localparam int K_STALE_DRESP = 2;
+  localparam int K_GAP = 3;
+  localparam int K_DLY_OUT = 4;
+  localparam int K_OFS_OUT = 5;
+  localparam int K_RESEED = 6;
+  localparam int K_OFS = 7;
+  localparam int K_EVICT = 8;
+  localparam int K_EXPIRE = 9;
 
   logic               clk = 1'b0;
   logic               rst = 1'b1;
@@ -33,6 +50,11 @@ module tb_exch;
   logic [        7:0] cfg_reseed_cnt = 8'd4;
   logic [        3:0] cfg_dly_filt = 4'd3;
   logic [        7:0] cfg_gen = 8'd0;
+  logic               cfg_cand_en = 1'b0;
+  logic [        2:0] cfg_cand_port = 3'd2;
+  logic [       79:0] cfg_cand_master_id = {CAND_CLOCK, CAND_PORT};
+  logic [       15:0] cfg_exch_timeout = '0;
+  logic               epoch = 1'b0;
   logic               reseed = 1'b0;
   logic [      P-1:0] s_rx_valid = '0;
   logic [RXR_W*P-1:0] s_rx_rec = '0;
@@ -45,36 +67,53 @@ module tb_exch;
   logic               sts_ofs_big;
   logic [       31:0] sts_big_sec;
   logic [       31:0] sts_big_ns;
-  logic [        7:0] cnt_inc;
+  logic [  CNT_W-1:0] cnt_inc;
+  logic               cand_ofs_valid;
+  logic               sts_cand_valid;
+  logic [       63:0] sts_cand_ofs;
+  logic [       31:0] sts_cand_mpd;
+  logic               sts_ref_valid;
+  logic [  CNT_W-1:0] cand_cnt_inc;
 
   mto_exch #(
       .NUM_PORTS(P)
   ) dut (
-      .clk             (clk),
-      .rst             (rst),
-      .cfg_ref_port    (cfg_ref_port),
-      .cfg_domain      (cfg_domain),
-      .cfg_master_id   (cfg_master_id),
-      .cfg_own_clock_id(cfg_own_clock_id),
-      .cfg_asym        (cfg_asym),
-      .cfg_dly_gate    (cfg_dly_gate),
-      .cfg_ofs_gate    (cfg_ofs_gate),
-      .cfg_reseed_cnt  (cfg_reseed_cnt),
-      .cfg_dly_filt    (cfg_dly_filt),
-      .cfg_gen         (cfg_gen),
-      .reseed          (reseed),
-      .s_rx_valid      (s_rx_valid),
-      .s_rx_rec        (s_rx_rec),
-      .s_tx_valid      (s_tx_valid),
-      .s_tx_rec        (s_tx_rec),
-      .ofs_valid       (ofs_valid),
-      .ofs             (ofs),
-      .sts_ofs         (sts_ofs),
-      .sts_mpd         (sts_mpd),
-      .sts_ofs_big     (sts_ofs_big),
-      .sts_big_sec     (sts_big_sec),
-      .sts_big_ns      (sts_big_ns),
-      .cnt_inc         (cnt_inc)
+      .clk               (clk),
+      .rst               (rst),
+      .cfg_ref_port      (cfg_ref_port),
+      .cfg_domain        (cfg_domain),
+      .cfg_master_id     (cfg_master_id),
+      .cfg_own_clock_id  (cfg_own_clock_id),
+      .cfg_asym          (cfg_asym),
+      .cfg_dly_gate      (cfg_dly_gate),
+      .cfg_ofs_gate      (cfg_ofs_gate),
+      .cfg_reseed_cnt    (cfg_reseed_cnt),
+      .cfg_dly_filt      (cfg_dly_filt),
+      .cfg_gen           (cfg_gen),
+      .cfg_cand_en       (cfg_cand_en),
+      .cfg_cand_port     (cfg_cand_port),
+      .cfg_cand_master_id(cfg_cand_master_id),
+      .cfg_exch_timeout  (cfg_exch_timeout),
+      .epoch             (epoch),
+      .reseed            (reseed),
+      .s_rx_valid        (s_rx_valid),
+      .s_rx_rec          (s_rx_rec),
+      .s_tx_valid        (s_tx_valid),
+      .s_tx_rec          (s_tx_rec),
+      .ofs_valid         (ofs_valid),
+      .ofs               (ofs),
+      .sts_ofs           (sts_ofs),
+      .sts_mpd           (sts_mpd),
+      .sts_ofs_big       (sts_ofs_big),
+      .sts_big_sec       (sts_big_sec),
+      .sts_big_ns        (sts_big_ns),
+      .cnt_inc           (cnt_inc),
+      .cand_ofs_valid    (cand_ofs_valid),
+      .sts_cand_valid    (sts_cand_valid),
+      .sts_cand_ofs      (sts_cand_ofs),
+      .sts_cand_mpd      (sts_cand_mpd),
+      .sts_ref_valid     (sts_ref_valid),
+      .cand_cnt_inc      (cand_cnt_inc)
   );
 
   always #1.28 clk = ~clk;
@@ -83,6 +122,7 @@ module tb_exch;
   int passed = 0;
   int failed = 0;
   int model_checks = 0;
+  int mismatches_shown = 0;
 
   // Watchdog
   always @(posedge clk) begin
@@ -99,79 +139,13 @@ module tb_exch;
     end
   endtask
 
-  // Model the exchange from the DUT inputs
-
-  typedef enum int {
-    EV_FILT,
-    EV_STALE_FUP,
-    EV_STALE_DRESP,
-    EV_GAP,
-    EV_DLY_OUT,
-    EV_OFS_OUT,
-    EV_RESEED,
-    EV_OFS,
-    EV_BIG,
-    EV_MPDF
-  } ev_kind_t;
-
-  typedef struct {
-    int          due;
-    ev_kind_t    kind;
-    i128_t       value;
-    logic        flag;
-    logic [31:0] sec;
-    logic [31:0] ns;
-  } event_t;
-
-  typedef struct {
-    int    decide;
-    bit    delay;
-    i128_t value;
-    i128_t asym;
-  } sample_t;
-
-  event_t         events               [$];
-  sample_t        samples              [$];
-
-  // Pairing state
-  bit             m_hs_valid;
-  logic    [15:0] m_hs_seq;
-  logic    [93:0] m_hs_t2;
-  i128_t          m_hs_corr;
-  bit             m_ls_valid;
-  logic    [15:0] m_ls_seq;
-  bit             m_dq_valid;
-  logic    [15:0] m_dq_seq;
-  logic    [93:0] m_dq_t3;
-
-  // Filter and gate state
-  bit             m_ms_valid;
-  i128_t          m_ms;
-  bit             m_mpd_ok;
-  i128_t          m_mpd_f;
-  i128_t          m_pred;
-  bit             m_dly_seed;
-  int             m_dly_count;
-  bit             m_ofs_seed;
-  int             m_ofs_count;
-  int             m_backlog;
-
-  // Status as seen at the outputs
-  i128_t          m_sts_ofs;
-  i128_t          m_mpd_f_shown;
-  bit             m_big;
-  logic    [31:0] m_big_sec;
-  logic    [31:0] m_big_ns;
-
-  logic    [ 7:0] m_prev_gen;
-  logic    [ 2:0] m_prev_ref;
-
-  // Observed counts for the directed checks
-  int             obs_cnt              [8];
-  i128_t          obs_ofs              [$];
-  int             mismatches_shown = 0;
+  // Fixed-point helpers
 
   function automatic i128_t sext64(input logic [63:0] v);
+    return i128_t'($signed(v));
+  endfunction
+
+  function automatic i128_t sext_pstep(input logic [PSTEP_W-1:0] v);
     return i128_t'($signed(v));
   endfunction
 
@@ -192,6 +166,12 @@ module tb_exch;
     return (gate != 0) && (abs128(x) > i128_t'({96'd0, gate}));
   endfunction
 
+  function automatic i128_t sat_mpd(input i128_t v);
+    if (v < 0) return 0;
+    if (v > 128'sd4294967295) return 128'sd4294967295;
+    return v;
+  endfunction
+
   // Split a timestamp into exact integers, frac 0 for wire timestamps
   function automatic void ts_fields(input logic [95:0] opd, output i128_t sec, output i128_t ns,
                                     output i128_t frac);
@@ -208,10 +188,10 @@ module tb_exch;
     return {w, 16'd0};
   endfunction
 
-  // X = A - B - C with the two-second limit
+  // X = A - B - C + Q with the two-second limit
   function automatic void pair_diff(input logic [95:0] a, input logic [95:0] b, input i128_t c,
-                                    output bit big, output i128_t x, output logic [31:0] big_sec,
-                                    output logic [31:0] big_ns);
+                                    input i128_t q, output bit big, output i128_t x,
+                                    output logic [31:0] big_sec, output logic [31:0] big_ns);
     i128_t a_sec, a_ns, a_frac, b_sec, b_ns, b_frac, dsec, d, ns_diff;
     ts_fields(a, a_sec, a_ns, a_frac);
     ts_fields(b, b_sec, b_ns, b_frac);
@@ -223,319 +203,583 @@ module tb_exch;
     else big_sec = dsec[31:0];
     big_ns = ns_diff[31:0];
     d      = (dsec * 128'sd1000000000 + ns_diff) * Q_PER_NS + a_frac - b_frac;
-    x      = wrap64(d - c);
+    x      = wrap64(d - c + q);
   endfunction
 
-  task automatic model_restart();
-    m_hs_valid  = 0;
-    m_ls_valid  = 0;
-    m_dq_valid  = 0;
-    m_ms_valid  = 0;
-    m_mpd_ok    = 0;
-    m_dly_seed  = 1;
-    m_dly_count = 0;
-    m_ofs_seed  = 1;
-    m_ofs_count = 0;
-    m_backlog   = 0;
-  endtask
+  // Model one channel from the DUT inputs
 
-  task automatic model_reset();
-    model_restart();
-    events.delete();
-    samples.delete();
-    m_mpd_f       = 0;
-    m_pred        = 0;
-    m_sts_ofs     = 0;
-    m_mpd_f_shown = 0;
-    m_big         = 0;
-    m_big_sec     = 0;
-    m_big_ns      = 0;
-    m_prev_gen    = 0;
-    m_prev_ref    = 0;
-  endtask
+  typedef enum int {
+    EV_FILT,
+    EV_STALE_FUP,
+    EV_STALE_DRESP,
+    EV_GAP,
+    EV_DLY_OUT,
+    EV_OFS_OUT,
+    EV_RESEED,
+    EV_OFS,
+    EV_BIG,
+    EV_MPDF,
+    EV_EVICT,
+    EV_EXPIRE
+  } ev_kind_t;
 
-  function automatic void post(input int due, input ev_kind_t kind, input i128_t value = 0,
-                               input logic flag = 0, input logic [31:0] sec = 0,
-                               input logic [31:0] ns = 0);
-    event_t e;
-    e.due   = due;
-    e.kind  = kind;
-    e.value = value;
-    e.flag  = flag;
-    e.sec   = sec;
-    e.ns    = ns;
-    events.push_back(e);
-  endfunction
+  typedef struct {
+    int          due;
+    ev_kind_t    kind;
+    i128_t       value;
+    logic        flag;
+    logic [31:0] sec;
+    logic [31:0] ns;
+  } event_t;
 
-  function automatic i128_t sat_mpd(input i128_t v);
-    if (v < 0) return 0;
-    if (v > 128'sd4294967295) return 128'sd4294967295;
+  typedef struct {
+    int    decide;
+    bit    delay;
+    i128_t value;
+    i128_t asym;
+  } sample_t;
+
+  typedef struct {
+    bit          valid;
+    logic [15:0] seq;
+    logic [93:0] t3;
+    i128_t       p3;
+    int          age;
+    longint      stamp;
+  } entry_t;
+
+  // What a channel sees in one cycle
+  typedef struct {
+    bit               active;
+    bit               change;
+    int               port;
+    logic [79:0]      master_id;
+    logic [7:0]       domain;
+    logic [7:0]       gen;
+    logic [63:0]      own_clock;
+    i128_t            asym;
+    logic [31:0]      dly_gate;
+    logic [31:0]      ofs_gate;
+    logic [7:0]       reseed_cnt;
+    logic [3:0]       dly_filt;
+    logic [15:0]      timeout;
+    bit               reseed;
+    bit               epoch;
+    bit               rx_valid;
+    logic [RXR_W-1:0] rx;
+    bit               tx_valid;
+    logic [TXR_W-1:0] tx;
+  } view_t;
+
+  // What a channel shows in one cycle
+  typedef struct {
+    logic [CNT_W-1:0] cnt_inc;
+    logic             ofs_valid;
+    logic [63:0]      ofs;
+    logic [63:0]      sts_ofs;
+    logic [31:0]      sts_mpd;
+    logic             big;
+    logic [31:0]      big_sec;
+    logic [31:0]      big_ns;
+    logic             sts_valid;
+  } shown_t;
+
+  class chan_model;
+    string          name;
+    bit             has_big;
+    event_t         events         [      $];
+    sample_t        samples        [      $];
+
+    // Pairing state
+    bit             hs_valid;
+    logic    [15:0] hs_seq;
+    logic    [93:0] hs_t2;
+    i128_t          hs_corr;
+    i128_t          hs_p2;
+    bit             ls_valid;
+    logic    [15:0] ls_seq;
+    entry_t         dreq           [ENTRIES];
+    longint         stamp;
+
+    // Filter and gate state
+    bit             ms_valid;
+    i128_t          ms;
+    bit             mpd_ok;
+    i128_t          mpd_f;
+    i128_t          pred;
+    bit             dly_seed;
+    int             dly_count;
+    bit             ofs_seed;
+    int             ofs_count;
+    int             backlog;
+    int             expire_backlog;
+
+    // Status as seen at the outputs
+    i128_t          sts_ofs;
+    i128_t          mpd_f_shown;
+    bit             big;
+    logic    [31:0] big_sec;
+    logic    [31:0] big_ns;
+    bit             ofs_seen;
+
+    // Observed pulses for the directed checks
+    int             obs_cnt        [  CNT_W];
+    i128_t          obs_ofs        [      $];
+    int             obs_ofs_cycle  [      $];
+    int             cnt_cycle      [  CNT_W] [$];
+    int             valid_rise     [      $];
+    int             valid_fall     [      $];
+    bit             valid_last;
+
+    function new(input string n, input bit b);
+      name    = n;
+      has_big = b;
+      reset();
+    endfunction
+
+    function void restart();
+      hs_valid       = 0;
+      ls_valid       = 0;
+      ms_valid       = 0;
+      mpd_ok         = 0;
+      dly_seed       = 1;
+      dly_count      = 0;
+      ofs_seed       = 1;
+      ofs_count      = 0;
+      backlog        = 0;
+      expire_backlog = 0;
+      ofs_seen       = 0;
+      for (int i = 0; i < ENTRIES; i++) dreq[i].valid = 0;
+    endfunction
+
+    function void reset();
+      restart();
+      events.delete();
+      samples.delete();
+      stamp       = 0;
+      valid_last  = 0;
+      mpd_f       = 0;
+      pred        = 0;
+      sts_ofs     = 0;
+      mpd_f_shown = 0;
+      big         = 0;
+      big_sec     = 0;
+      big_ns      = 0;
+    endfunction
+
+    function void post(input int due, input ev_kind_t kind, input i128_t value = 0,
+                       input logic flag = 0, input logic [31:0] sec = 0, input logic [31:0] ns = 0);
+      event_t e;
+      e.due   = due;
+      e.kind  = kind;
+      e.value = value;
+      e.flag  = flag;
+      e.sec   = sec;
+      e.ns    = ns;
+      events.push_back(e);
+    endfunction
+
+    function int valid_entries();
+      int n = 0;
+      for (int i = 0; i < ENTRIES; i++) n += int'(dreq[i].valid);
+      return n;
+    endfunction
+
+    // Gate decisions scheduled for this cycle
+    function void decide(input int c, input view_t v);
+      sample_t s;
+      i128_t d, o, q;
+      int limit;
+      limit = (v.reseed_cnt == 0) ? 1 : int'(v.reseed_cnt);
+      for (int i = 0; i < samples.size(); i++) begin
+        if (samples[i].decide != c) continue;
+        s = samples[i];
+        samples.delete(i);
+        i--;
+        if (s.delay) begin
+          d = s.value - mpd_f;
+          if (dly_seed) begin
+            mpd_f     = s.value;
+            mpd_ok    = 1;
+            dly_seed  = 0;
+            dly_count = 0;
+            post(c + 2, EV_MPDF, mpd_f);
+          end else if (outlier(d, v.dly_gate)) begin
+            post(c + 1, EV_DLY_OUT);
+            dly_count++;
+            if (dly_count >= limit) begin
+              dly_seed  = 1;
+              dly_count = 0;
+              post(c + 1, EV_RESEED);
+            end
+          end else begin
+            mpd_f     = mpd_f + rsh(d, int'(v.dly_filt));
+            dly_count = 0;
+            if (mpd_f != wrap64(mpd_f)) $fatal(1, "tb_exch: model mpd_f left 64 bits");
+            post(c + 2, EV_MPDF, mpd_f);
+          end
+        end else if (mpd_ok) begin
+          o = wrap64(s.value - mpd_f - s.asym);
+          q = o - pred;
+          if (ofs_seed || !outlier(q, v.ofs_gate)) begin
+            ofs_seed  = 0;
+            ofs_count = 0;
+            pred      = o;
+            post(c + 1, EV_OFS, o);
+          end else begin
+            post(c + 1, EV_OFS_OUT);
+            ofs_count++;
+            if (ofs_count >= limit) begin
+              ofs_seed  = 1;
+              ofs_count = 0;
+              post(c + 1, EV_RESEED);
+            end
+          end
+        end
+      end
+    endfunction
+
+    function void sync_done(input int c, input view_t v, input bit is_big, input i128_t x,
+                            input logic [31:0] b_sec, input logic [31:0] b_ns);
+      sample_t s;
+      post(c + 9, EV_BIG, 0, is_big, b_sec, b_ns);
+      if (is_big) begin
+        ms_valid = 0;
+        return;
+      end
+      ms_valid = 1;
+      ms       = x;
+      s.decide = c + 14;
+      s.delay  = 0;
+      s.value  = x;
+      s.asym   = v.asym;
+      samples.push_back(s);
+    endfunction
+
+    // Records and epoch of this cycle
+    function void records(input int c, input view_t v);
+      logic [RXR_W-1:0] rx;
+      logic [TXR_W-1:0] tx;
+      bit rx_used, rx_pass, tx_used, tx_pass;
+      bit is_sync, is_fup, is_dresp, two_step, is_big;
+      logic [15:0] flags, seq, tx_seq;
+      logic [31:0] b_sec, b_ns;
+      i128_t x, corr, p_rx;
+      int hit, slot;
+      rx = v.rx;
+      tx = v.tx;
+      is_sync = rx[`MTO_PR_MSG_TYPE] == `MTO_MSG_SYNC;
+      is_fup = rx[`MTO_PR_MSG_TYPE] == `MTO_MSG_FOLLOW_UP;
+      is_dresp = rx[`MTO_PR_MSG_TYPE] == `MTO_MSG_DELAY_RESP;
+      rx_used = v.rx_valid && (is_sync || is_fup || is_dresp);
+      rx_pass  = (rx[`MTO_PR_DOMAIN] == v.domain) && (rx[`MTO_RXR_GEN] == v.gen) &&
+                 (rx[`MTO_RXR_CFG_GEN] == v.gen) && (rx[`MTO_PR_SRC_ID] == v.master_id) &&
+                 (!is_dresp || (rx[`MTO_PR_REQ_ID] == {v.own_clock, 16'(v.port + 1)}));
+      tx_used = v.tx_valid && (tx[`MTO_TXR_MSG_TYPE] == `MTO_MSG_DELAY_REQ);
+      tx_pass  = (tx[`MTO_TXR_DOMAIN] == v.domain) && (tx[`MTO_TXR_GEN] == v.gen) &&
+                 (tx[`MTO_TXR_CFG_GEN] == v.gen);
+      if (rx_used && !rx_pass) post(c + 2, EV_FILT);
+      if (tx_used && !tx_pass) post(c + 2, EV_FILT);
+      seq      = rx[`MTO_PR_SEQ_ID];
+      flags    = rx[`MTO_PR_FLAGS];
+      two_step = flags[`MTO_FLAG_TWO_STEP];
+      corr     = sext64(rx[`MTO_PR_CORR]);
+      p_rx     = sext_pstep(rx[`MTO_RXR_PSTEP]);
+
+      // RX record, a Delay_Resp against the table as it was before this cycle
+      if (rx_used && rx_pass) begin
+        if (is_sync) begin
+          if (ls_valid && (seq != 16'(ls_seq + 1))) post(c + 3, EV_GAP);
+          ls_valid = 1;
+          ls_seq   = seq;
+          hs_valid = two_step;
+          hs_seq   = seq;
+          hs_t2    = rx[`MTO_RXR_TS];
+          hs_corr  = corr;
+          hs_p2    = p_rx;
+          if (!two_step) begin
+            pair_diff(opd_ts(rx[`MTO_RXR_TS]), opd_wire(rx[`MTO_PR_BODY_TS]), corr, p_rx, is_big, x,
+                      b_sec, b_ns);
+            sync_done(c, v, is_big, x, b_sec, b_ns);
+          end
+        end else if (is_fup) begin
+          if (hs_valid && (hs_seq == seq)) begin
+            hs_valid = 0;
+            pair_diff(opd_ts(hs_t2), opd_wire(rx[`MTO_PR_BODY_TS]), hs_corr + corr, hs_p2, is_big,
+                      x, b_sec, b_ns);
+            sync_done(c, v, is_big, x, b_sec, b_ns);
+          end else begin
+            post(c + 3, EV_STALE_FUP);
+          end
+        end else begin
+          hit = -1;
+          for (int i = 0; i < ENTRIES; i++) if (dreq[i].valid && (dreq[i].seq == seq)) hit = i;
+          if (hit >= 0) begin
+            dreq[hit].valid = 0;
+            pair_diff(opd_wire(rx[`MTO_PR_BODY_TS]), opd_ts(dreq[hit].t3), corr, -dreq[hit].p3,
+                      is_big, x, b_sec, b_ns);
+            if (!is_big && ms_valid) begin
+              sample_t s;
+              s.decide = c + 12;
+              s.delay  = 1;
+              s.value  = (ms + x) >>> 1;
+              s.asym   = 0;
+              samples.push_back(s);
+            end
+          end else begin
+            post(c + 3, EV_STALE_DRESP);
+          end
+        end
+      end
+
+      // Epoch ages what the Delay_Resp left
+      if (v.epoch) begin
+        for (int i = 0; i < ENTRIES; i++) begin
+          if (!dreq[i].valid) continue;
+          dreq[i].age++;
+          if ((v.timeout != 0) && (dreq[i].age >= int'(v.timeout))) begin
+            dreq[i].valid = 0;
+            post(c + 3, EV_EXPIRE);
+          end
+        end
+      end
+
+      // TX Delay_Req overwrites, fills or evicts
+      if (tx_used && tx_pass) begin
+        tx_seq = tx[`MTO_TXR_SEQ_ID];
+        slot   = -1;
+        for (int i = 0; i < ENTRIES; i++) if (dreq[i].valid && (dreq[i].seq == tx_seq)) slot = i;
+        if (slot < 0) begin
+          for (int i = ENTRIES - 1; i >= 0; i--) if (!dreq[i].valid) slot = i;
+        end
+        if (slot < 0) begin
+          slot = 0;
+          for (int i = 1; i < ENTRIES; i++) if (dreq[i].stamp < dreq[slot].stamp) slot = i;
+          post(c + 3, EV_EVICT);
+        end
+        stamp++;
+        dreq[slot].valid = 1;
+        dreq[slot].seq   = tx_seq;
+        dreq[slot].t3    = tx[`MTO_TXR_TS];
+        dreq[slot].p3    = sext_pstep(tx[`MTO_TXR_PSTEP]);
+        dreq[slot].age   = 0;
+        dreq[slot].stamp = stamp;
+      end
+    endfunction
+
+    // Step by one cycle, returns -1 on a mismatch, 1 for a matching active cycle
+    //
+    // Outputs due now are compared first, then the restart, the gate decisions, the reseed
+    // pulse and the records of the cycle are applied in that order, as in the channel.
+    function int step(input int c, input view_t v, input shown_t o);
+      logic [CNT_W-1:0] exp_cnt;
+      bit exp_valid, active, bad;
+      i128_t exp_ofs, exp_mpd;
+      int arrivals, expiries;
+      exp_cnt   = 0;
+      exp_valid = 0;
+      exp_ofs   = 0;
+      arrivals  = 0;
+      expiries  = 0;
+      exp_mpd   = sat_mpd(mpd_f_shown);
+      for (int i = 0; i < events.size(); i++) begin
+        if (events[i].due != c) continue;
+        case (events[i].kind)
+          EV_FILT:        arrivals++;
+          EV_STALE_FUP:   exp_cnt[K_STALE_FUP] = 1;
+          EV_STALE_DRESP: exp_cnt[K_STALE_DRESP] = 1;
+          EV_GAP:         exp_cnt[K_GAP] = 1;
+          EV_DLY_OUT:     exp_cnt[K_DLY_OUT] = 1;
+          EV_OFS_OUT:     exp_cnt[K_OFS_OUT] = 1;
+          EV_RESEED:      exp_cnt[K_RESEED] = 1;
+          EV_EVICT:       exp_cnt[K_EVICT] = 1;
+          EV_EXPIRE:      expiries++;
+          EV_OFS: begin
+            exp_cnt[K_OFS] = 1;
+            exp_valid      = 1;
+            exp_ofs        = events[i].value;
+            sts_ofs        = events[i].value;
+            ofs_seen       = 1;
+          end
+          EV_BIG: begin
+            big = events[i].flag;
+            if (events[i].flag) begin
+              big_sec = events[i].sec;
+              big_ns  = events[i].ns;
+            end
+          end
+          EV_MPDF:        mpd_f_shown = events[i].value;
+          default:        ;
+        endcase
+        events.delete(i);
+        i--;
+      end
+      arrivals += backlog;
+      exp_cnt[K_FILT] = (arrivals != 0);
+      backlog = arrivals - int'(exp_cnt[K_FILT]);
+      if (backlog > 3) backlog = 3;
+      expiries += expire_backlog;
+      exp_cnt[K_EXPIRE] = (expiries != 0);
+      expire_backlog = expiries - int'(exp_cnt[K_EXPIRE]);
+
+      // Compare
+      active = (o.cnt_inc != 0) || (exp_cnt != 0) || o.ofs_valid || exp_valid;
+      bad = (o.cnt_inc !== exp_cnt) || (o.ofs_valid !== exp_valid) ||
+          (exp_valid && (sext64(o.ofs) != exp_ofs)) || (sext64(o.sts_ofs) != sts_ofs) ||
+          (i128_t'({96'd0, o.sts_mpd}) != exp_mpd) || (o.sts_valid !== ofs_seen);
+      if (has_big) bad = bad || (o.big !== big) || (o.big_sec !== big_sec) || (o.big_ns !== big_ns);
+      if (bad && (mismatches_shown < 20)) begin
+        mismatches_shown++;
+        $display(
+            "tb_exch: FAIL cycle %0d %s: cnt_inc %b exp %b, ofs_valid %0d exp %0d, ofs %0d exp %0d",
+            c, name, o.cnt_inc, exp_cnt, o.ofs_valid, exp_valid, $signed(o.ofs), exp_ofs);
+        $display("tb_exch:   sts_ofs %0d exp %0d, sts_mpd %0d exp %0d, valid %0d exp %0d",
+                 $signed(o.sts_ofs), sts_ofs, o.sts_mpd, exp_mpd, o.sts_valid, ofs_seen);
+        if (has_big)
+          $display(
+              "tb_exch:   big %0d/%0d/%0d exp %0d/%0d/%0d",
+              o.big,
+              $signed(
+                  o.big_sec
+              ),
+              o.big_ns,
+              big,
+              $signed(
+                  big_sec
+              ),
+              big_ns
+          );
+      end
+      for (int k = 0; k < CNT_W; k++) begin
+        obs_cnt[k] += int'(o.cnt_inc[k]);
+        if (o.cnt_inc[k]) cnt_cycle[k].push_back(c);
+      end
+      if (o.sts_valid && !valid_last) valid_rise.push_back(c);
+      if (!o.sts_valid && valid_last) valid_fall.push_back(c);
+      valid_last = o.sts_valid;
+      if (o.ofs_valid) begin
+        obs_ofs.push_back(sext64(o.ofs));
+        obs_ofs_cycle.push_back(c);
+      end
+
+      // Restart drops everything in flight
+      if (v.change) begin
+        events.delete();
+        samples.delete();
+        restart();
+      end
+
+      decide(c, v);
+
+      if (v.reseed) begin
+        dly_seed  = 1;
+        dly_count = 0;
+        ofs_seed  = 1;
+        ofs_count = 0;
+      end
+
+      if (v.active) records(c, v);
+      if (bad) return -1;
+      return active ? 1 : 0;
+    endfunction
+  endclass
+
+  chan_model       ref_model = new("reference", 1);
+  chan_model       cand_model = new("candidate", 0);
+
+  logic      [7:0] prev_gen;
+  logic      [2:0] prev_ref;
+  logic      [2:0] prev_cand_port;
+  logic            prev_cand_en;
+
+  function automatic view_t make_view(input int port, input logic [79:0] master_id);
+    view_t v;
+    v.active     = 1;
+    v.change     = 0;
+    v.port       = port;
+    v.master_id  = master_id;
+    v.domain     = cfg_domain;
+    v.gen        = cfg_gen;
+    v.own_clock  = cfg_own_clock_id;
+    v.asym       = (port < P) ? i128_t'($signed(cfg_asym[32*port+:32])) : 0;
+    v.dly_gate   = cfg_dly_gate;
+    v.ofs_gate   = cfg_ofs_gate;
+    v.reseed_cnt = cfg_reseed_cnt;
+    v.dly_filt   = cfg_dly_filt;
+    v.timeout    = cfg_exch_timeout;
+    v.reseed     = 0;
+    v.epoch      = epoch;
+    v.rx_valid   = (port < P) ? s_rx_valid[port] : 0;
+    v.rx         = (port < P) ? s_rx_rec[RXR_W*port+:RXR_W] : '0;
+    v.tx_valid   = (port < P) ? s_tx_valid[port] : 0;
+    v.tx         = (port < P) ? s_tx_rec[TXR_W*port+:TXR_W] : '0;
     return v;
   endfunction
 
-  // Gate decisions scheduled for this cycle
-  task automatic model_decide(input int c);
-    sample_t s;
-    i128_t d, o, q;
-    int limit;
-    limit = (cfg_reseed_cnt == 0) ? 1 : int'(cfg_reseed_cnt);
-    for (int i = 0; i < samples.size(); i++) begin
-      if (samples[i].decide != c) continue;
-      s = samples[i];
-      samples.delete(i);
-      i--;
-      if (s.delay) begin
-        d = s.value - m_mpd_f;
-        if (m_dly_seed) begin
-          m_mpd_f     = s.value;
-          m_mpd_ok    = 1;
-          m_dly_seed  = 0;
-          m_dly_count = 0;
-          post(c + 2, EV_MPDF, m_mpd_f);
-        end else if (outlier(d, cfg_dly_gate)) begin
-          post(c + 1, EV_DLY_OUT);
-          m_dly_count++;
-          if (m_dly_count >= limit) begin
-            m_dly_seed  = 1;
-            m_dly_count = 0;
-            post(c + 1, EV_RESEED);
-          end
-        end else begin
-          m_mpd_f     = m_mpd_f + rsh(d, int'(cfg_dly_filt));
-          m_dly_count = 0;
-          if (m_mpd_f != wrap64(m_mpd_f)) $fatal(1, "tb_exch: model mpd_f left 64 bits");
-          post(c + 2, EV_MPDF, m_mpd_f);
-        end
-      end else if (m_mpd_ok) begin
-        o = wrap64(s.value - m_mpd_f - s.asym);
-        q = o - m_pred;
-        if (m_ofs_seed || !outlier(q, cfg_ofs_gate)) begin
-          m_ofs_seed  = 0;
-          m_ofs_count = 0;
-          m_pred      = o;
-          post(c + 1, EV_OFS, o);
-        end else begin
-          post(c + 1, EV_OFS_OUT);
-          m_ofs_count++;
-          if (m_ofs_count >= limit) begin
-            m_ofs_seed  = 1;
-            m_ofs_count = 0;
-            post(c + 1, EV_RESEED);
-          end
-        end
-      end
-    end
-  endtask
-
-  // Records presented in this cycle
-  task automatic model_records(input int c);
-    int           r;
-    logic [461:0] rx;
-    logic [137:0] tx;
-    bit rx_used, rx_pass, tx_used, tx_pass;
-    bit is_sync, is_fup, is_dresp, two_step;
-    logic [15:0] flags;
-    bit          big;
-    i128_t x, corr;
-    logic [31:0] big_sec, big_ns;
-    logic [15:0] seq;
-    r = int'(cfg_ref_port);
-    if (r >= P) return;
-    rx = s_rx_rec[RXR_W*r+:RXR_W];
-    tx = s_tx_rec[TXR_W*r+:TXR_W];
-    is_sync = rx[`MTO_PR_MSG_TYPE] == `MTO_MSG_SYNC;
-    is_fup = rx[`MTO_PR_MSG_TYPE] == `MTO_MSG_FOLLOW_UP;
-    is_dresp = rx[`MTO_PR_MSG_TYPE] == `MTO_MSG_DELAY_RESP;
-    rx_used = s_rx_valid[r] && (is_sync || is_fup || is_dresp);
-    rx_pass  = (rx[`MTO_PR_DOMAIN] == cfg_domain) && (rx[`MTO_RXR_GEN] == cfg_gen) &&
-               (rx[`MTO_RXR_CFG_GEN] == cfg_gen) && (rx[`MTO_PR_SRC_ID] == cfg_master_id) &&
-               (!is_dresp || (rx[`MTO_PR_REQ_ID] == {cfg_own_clock_id, 16'(r + 1)}));
-    tx_used = s_tx_valid[r] && (tx[`MTO_TXR_MSG_TYPE] == `MTO_MSG_DELAY_REQ);
-    tx_pass  = (tx[`MTO_TXR_DOMAIN] == cfg_domain) && (tx[`MTO_TXR_GEN] == cfg_gen) &&
-               (tx[`MTO_TXR_CFG_GEN] == cfg_gen);
-    if (rx_used && !rx_pass) post(c + 2, EV_FILT);
-    if (tx_used && !tx_pass) post(c + 2, EV_FILT);
-    seq      = rx[`MTO_PR_SEQ_ID];
-    flags    = rx[`MTO_PR_FLAGS];
-    two_step = flags[`MTO_FLAG_TWO_STEP];
-    corr     = sext64(rx[`MTO_PR_CORR]);
-
-    if (rx_used && rx_pass) begin
-      if (is_sync) begin
-        if (m_ls_valid && (seq != 16'(m_ls_seq + 1))) post(c + 3, EV_GAP);
-        m_ls_valid = 1;
-        m_ls_seq   = seq;
-        m_hs_valid = two_step;
-        m_hs_seq   = seq;
-        m_hs_t2    = rx[`MTO_RXR_TS];
-        m_hs_corr  = corr;
-        if (!two_step) begin
-          pair_diff(opd_ts(rx[`MTO_RXR_TS]), opd_wire(rx[`MTO_PR_BODY_TS]), corr, big, x, big_sec,
-                    big_ns);
-          model_sync_pair(c, big, x, big_sec, big_ns);
-        end
-      end else if (is_fup) begin
-        if (m_hs_valid && (m_hs_seq == seq)) begin
-          m_hs_valid = 0;
-          pair_diff(opd_ts(m_hs_t2), opd_wire(rx[`MTO_PR_BODY_TS]), m_hs_corr + corr, big, x,
-                    big_sec, big_ns);
-          model_sync_pair(c, big, x, big_sec, big_ns);
-        end else begin
-          post(c + 3, EV_STALE_FUP);
-        end
-      end else begin
-        if (m_dq_valid && (m_dq_seq == seq)) begin
-          m_dq_valid = 0;
-          pair_diff(opd_wire(rx[`MTO_PR_BODY_TS]), opd_ts(m_dq_t3), corr, big, x, big_sec, big_ns);
-          if (!big && m_ms_valid) begin
-            sample_t s;
-            s.decide = c + 12;
-            s.delay  = 1;
-            s.value  = (m_ms + x) >>> 1;
-            s.asym   = 0;
-            samples.push_back(s);
-          end
-        end else begin
-          post(c + 3, EV_STALE_DRESP);
-        end
-      end
-    end
-
-    if (tx_used && tx_pass) begin
-      m_dq_valid = 1;
-      m_dq_seq   = tx[`MTO_TXR_SEQ_ID];
-      m_dq_t3    = tx[`MTO_TXR_TS];
-    end
-  endtask
-
-  task automatic model_sync_pair(input int c, input bit big, input i128_t x,
-                                 input logic [31:0] big_sec, input logic [31:0] big_ns);
-    sample_t s;
-    post(c + 9, EV_BIG, 0, big, big_sec, big_ns);
-    if (big) begin
-      m_ms_valid = 0;
-      return;
-    end
-    m_ms_valid = 1;
-    m_ms       = x;
-    s.decide   = c + 14;
-    s.delay    = 0;
-    s.value    = x;
-    s.asym     = i128_t'($signed(cfg_asym[32*cfg_ref_port+:32]));
-    samples.push_back(s);
-  endtask
-
-  // Step the model by one cycle
-  //
-  // Outputs due now are compared first, then the change, the gate decisions, the reseed
-  // pulse and the records of the cycle are applied in that order, as in the channel.
-  task automatic model_cycle(input int c);
-    logic  [7:0] exp_cnt;
-    bit          exp_valid;
-    i128_t       exp_ofs;
-    i128_t       exp_mpd;
-    int          arrivals;
-    bit          change;
-    bit          active;
-
-    if (rst) begin
-      model_reset();
-      return;
-    end
-
-    exp_cnt   = 0;
-    exp_valid = 0;
-    exp_ofs   = 0;
-    arrivals  = 0;
-    exp_mpd   = sat_mpd(m_mpd_f_shown);
-    for (int i = 0; i < events.size(); i++) begin
-      if (events[i].due != c) continue;
-      case (events[i].kind)
-        EV_FILT:        arrivals++;
-        EV_STALE_FUP:   exp_cnt[1] = 1;
-        EV_STALE_DRESP: exp_cnt[2] = 1;
-        EV_GAP:         exp_cnt[3] = 1;
-        EV_DLY_OUT:     exp_cnt[4] = 1;
-        EV_OFS_OUT:     exp_cnt[5] = 1;
-        EV_RESEED:      exp_cnt[6] = 1;
-        EV_OFS: begin
-          exp_cnt[7] = 1;
-          exp_valid  = 1;
-          exp_ofs    = events[i].value;
-          m_sts_ofs  = events[i].value;
-        end
-        EV_BIG: begin
-          m_big = events[i].flag;
-          if (events[i].flag) begin
-            m_big_sec = events[i].sec;
-            m_big_ns  = events[i].ns;
-          end
-        end
-        EV_MPDF:        m_mpd_f_shown = events[i].value;
-        default:        ;
-      endcase
-      events.delete(i);
-      i--;
-    end
-    arrivals += m_backlog;
-    exp_cnt[0] = (arrivals != 0);
-    m_backlog  = arrivals - int'(exp_cnt[0]);
-    if (m_backlog > 3) m_backlog = 3;
-
-    // Compare
-    active = (cnt_inc != 0) || (exp_cnt != 0) || ofs_valid || exp_valid;
-    if ((cnt_inc !== exp_cnt) || (ofs_valid !== exp_valid) || (exp_valid && (sext64(
-            ofs
-        ) != exp_ofs)) || (sext64(
-            sts_ofs
-        ) != m_sts_ofs) || (i128_t'({96'd0, sts_mpd}) != exp_mpd) || (sts_ofs_big !== m_big) ||
-            (sts_big_sec !== m_big_sec) || (sts_big_ns !== m_big_ns)) begin
-      failed++;
-      if (mismatches_shown < 20) begin
-        mismatches_shown++;
-        $display(
-            "tb_exch: FAIL cycle %0d: cnt_inc %b exp %b, ofs_valid %0d exp %0d, ofs %0d exp %0d",
-            c, cnt_inc, exp_cnt, ofs_valid, exp_valid, $signed(ofs), exp_ofs);
-        $display(
-            "tb_exch:   sts_ofs %0d exp %0d, sts_mpd %0d exp %0d, big %0d/%0d/%0d exp %0d/%0d/%0d",
-            $signed(sts_ofs), m_sts_ofs, sts_mpd, exp_mpd, sts_ofs_big, $signed(sts_big_sec),
-            sts_big_ns, m_big, $signed(m_big_sec), m_big_ns);
-      end
-    end else if (active) begin
+  function automatic void tally(input int r);
+    if (r < 0) failed++;
+    if (r > 0) begin
       passed++;
       model_checks++;
     end
-    for (int k = 0; k < 8; k++) obs_cnt[k] += int'(cnt_inc[k]);
-    if (ofs_valid) obs_ofs.push_back(sext64(ofs));
+  endfunction
 
-    // Generation or reference change drops everything in flight
-    change     = (cfg_gen != m_prev_gen) || (cfg_ref_port != m_prev_ref);
-    m_prev_gen = cfg_gen;
-    m_prev_ref = cfg_ref_port;
-    if (change) begin
-      events.delete();
-      samples.delete();
-      model_restart();
+  always @(negedge clk) begin
+    view_t  v;
+    shown_t o;
+    bit     gen_change;
+    if (rst) begin
+      ref_model.reset();
+      cand_model.reset();
+      prev_gen       <= 0;
+      prev_ref       <= 0;
+      prev_cand_port <= 0;
+      prev_cand_en   <= 0;
+    end else begin
+      gen_change  = (cfg_gen != prev_gen);
+
+      v           = make_view(int'(cfg_ref_port), cfg_master_id);
+      v.change    = gen_change || (cfg_ref_port != prev_ref);
+      v.reseed    = reseed;
+      o.cnt_inc   = cnt_inc;
+      o.ofs_valid = ofs_valid;
+      o.ofs       = ofs;
+      o.sts_ofs   = sts_ofs;
+      o.sts_mpd   = sts_mpd;
+      o.big       = sts_ofs_big;
+      o.big_sec   = sts_big_sec;
+      o.big_ns    = sts_big_ns;
+      o.sts_valid = sts_ref_valid;
+      tally(ref_model.step(cycle, v, o));
+
+      v = make_view(int'(cfg_cand_port), cfg_cand_master_id);
+      v.active = cfg_cand_en;
+      v.change = gen_change || (cfg_cand_port != prev_cand_port) || (cfg_cand_en != prev_cand_en) ||
+                 !cfg_cand_en;
+      o.cnt_inc = cand_cnt_inc;
+      o.ofs_valid = cand_ofs_valid;
+      o.ofs = sts_cand_ofs;
+      o.sts_ofs = sts_cand_ofs;
+      o.sts_mpd = sts_cand_mpd;
+      o.big = 0;
+      o.big_sec = 0;
+      o.big_ns = 0;
+      o.sts_valid = sts_cand_valid;
+      tally(cand_model.step(cycle, v, o));
+
+      prev_gen       <= cfg_gen;
+      prev_ref       <= cfg_ref_port;
+      prev_cand_port <= cfg_cand_port;
+      prev_cand_en   <= cfg_cand_en;
     end
-
-    model_decide(c);
-
-    if (reseed) begin
-      m_dly_seed  = 1;
-      m_dly_count = 0;
-      m_ofs_seed  = 1;
-      m_ofs_count = 0;
-    end
-
-    model_records(c);
-  endtask
-
-  always @(negedge clk) model_cycle(cycle);
+  end
 
   // Build records and exchanges
 
   logic [15:0] seq_sync = 0;
   logic [15:0] seq_dreq = 0;
+  logic [15:0] cand_seq_sync = 0;
+  logic [15:0] cand_seq_dreq = 0;
 
   function automatic logic [93:0] ts94(input i128_t q);
     i128_t sec, rem;
@@ -574,27 +818,35 @@ module tb_exch;
     return q_of(i128_t'({80'd0, w[79:32]}), i128_t'({96'd0, w[31:0]}));
   endfunction
 
-  function automatic logic [RXR_W-1:0] rec_rx(input logic [3:0] msg, input logic [15:0] seq,
-                                              input logic [79:0] body, input logic [93:0] ts,
-                                              input logic [63:0] corr, input bit two_step = 0);
+  // Channel 0 is the reference, channel 1 the candidate
+  function automatic int port_of(input int ch);
+    return (ch == 0) ? int'(cfg_ref_port) : int'(cfg_cand_port);
+  endfunction
+
+  function automatic logic [RXR_W-1:0] rec_rx(
+      input logic [3:0] msg, input logic [15:0] seq, input logic [79:0] body, input logic [93:0] ts,
+      input logic [63:0] corr, input bit two_step = 0, input logic [PSTEP_W-1:0] pstep = '0,
+      input int ch = 0);
     logic [RXR_W-1:0] r;
     r                   = '0;
     r[`MTO_PR_MSG_TYPE] = msg;
     r[`MTO_PR_DOMAIN]   = cfg_domain;
     r[`MTO_PR_FLAGS]    = two_step ? (16'd1 << `MTO_FLAG_TWO_STEP) : 16'd0;
     r[`MTO_PR_CORR]     = corr;
-    r[`MTO_PR_SRC_ID]   = cfg_master_id;
+    r[`MTO_PR_SRC_ID]   = (ch == 0) ? cfg_master_id : cfg_cand_master_id;
     r[`MTO_PR_SEQ_ID]   = seq;
     r[`MTO_PR_BODY_TS]  = body;
-    r[`MTO_PR_REQ_ID]   = {cfg_own_clock_id, 16'(cfg_ref_port + 1)};
+    r[`MTO_PR_REQ_ID]   = {cfg_own_clock_id, 16'(port_of(ch) + 1)};
     r[`MTO_RXR_TS]      = ts;
     r[`MTO_RXR_GEN]     = cfg_gen;
     r[`MTO_RXR_CFG_GEN] = cfg_gen;
     r[`MTO_RXR_EVENT]   = (msg < 4'd4);
+    r[`MTO_RXR_PSTEP]   = pstep;
     return r;
   endfunction
 
-  function automatic logic [TXR_W-1:0] rec_tx(input logic [15:0] seq, input logic [93:0] ts);
+  function automatic logic [TXR_W-1:0] rec_tx(input logic [15:0] seq, input logic [93:0] ts,
+                                              input logic [PSTEP_W-1:0] pstep = '0);
     logic [TXR_W-1:0] r;
     r                    = '0;
     r[`MTO_TXR_MSG_TYPE] = `MTO_MSG_DELAY_REQ;
@@ -603,6 +855,7 @@ module tb_exch;
     r[`MTO_TXR_TS]       = ts;
     r[`MTO_TXR_GEN]      = cfg_gen;
     r[`MTO_TXR_CFG_GEN]  = cfg_gen;
+    r[`MTO_TXR_PSTEP]    = pstep;
     return r;
   endfunction
 
@@ -624,6 +877,7 @@ module tb_exch;
       s_rx_valid = '0;
       s_tx_valid = '0;
       reseed     = 1'b0;
+      epoch      = 1'b0;
     end
   endtask
 
@@ -637,33 +891,58 @@ module tb_exch;
     return int'(cfg_ref_port);
   endfunction
 
+  function automatic logic [15:0] next_sync_seq(input int ch);
+    if (ch == 0) begin
+      seq_sync = seq_sync + 16'd1;
+      return seq_sync;
+    end
+    cand_seq_sync = cand_seq_sync + 16'd1;
+    return cand_seq_sync;
+  endfunction
+
+  function automatic logic [15:0] next_dreq_seq(input int ch);
+    if (ch == 0) begin
+      seq_dreq = seq_dreq + 16'd1;
+      return seq_dreq;
+    end
+    cand_seq_dreq = cand_seq_dreq + 16'd1;
+    return cand_seq_dreq;
+  endfunction
+
   // Sync pair for true offset and delay, master time t1 (2^-16 ns)
+  //
+  // The local TOD lags its final value by p2, which the record carries, so the
+  // offset does not depend on p2.
   task automatic sync_pair(input i128_t t1, input i128_t offset, input i128_t delay,
                            input bit two_step = 1, input logic [63:0] corr_sync = 0,
-                           input logic [63:0] corr_fup = 0, input int spacing = 10);
+                           input logic [63:0] corr_fup = 0, input int spacing = 10,
+                           input int ch = 0, input i128_t p2 = 0);
     logic [79:0] t1_wire;
     logic [93:0] t2;
-    t1_wire  = wts(t1);
-    t2       = ts94(q_wts(t1_wire) + offset + delay);
-    seq_sync = seq_sync + 16'd1;
+    logic [15:0] seq;
+    t1_wire = wts(t1);
+    t2      = ts94(q_wts(t1_wire) + offset + delay - p2);
+    seq     = next_sync_seq(ch);
     if (two_step) begin
-      put_rx(ref_port(), rec_rx(`MTO_MSG_SYNC, seq_sync, 80'd0, t2, corr_sync, 1));
+      put_rx(port_of(ch), rec_rx(`MTO_MSG_SYNC, seq, 80'd0, t2, corr_sync, 1, PSTEP_W'(p2), ch));
       wait_cycles(spacing);
-      put_rx(ref_port(), rec_rx(`MTO_MSG_FOLLOW_UP, seq_sync, t1_wire, 94'd0, corr_fup));
+      put_rx(port_of(ch), rec_rx(`MTO_MSG_FOLLOW_UP, seq, t1_wire, 94'd0, corr_fup, 0, '0, ch));
     end else begin
-      put_rx(ref_port(), rec_rx(`MTO_MSG_SYNC, seq_sync, t1_wire, t2, corr_sync));
+      put_rx(port_of(ch), rec_rx(`MTO_MSG_SYNC, seq, t1_wire, t2, corr_sync, 0, PSTEP_W'(p2), ch));
     end
     wait_cycles(spacing);
   endtask
 
-  // Delay pair for true offset and delay, slave time t3 (2^-16 ns)
+  // Delay pair for true offset and delay, slave time t3 (2^-16 ns), with the TOD lagging by p3
   task automatic delay_pair(input i128_t t3, input i128_t offset, input i128_t delay,
-                            input logic [63:0] corr = 0, input int spacing = 10);
-    seq_dreq = seq_dreq + 16'd1;
-    put_tx(ref_port(), rec_tx(seq_dreq, ts94(t3)));
+                            input logic [63:0] corr = 0, input int spacing = 10, input int ch = 0,
+                            input i128_t p3 = 0);
+    logic [15:0] seq;
+    seq = next_dreq_seq(ch);
+    put_tx(port_of(ch), rec_tx(seq, ts94(t3 - p3), PSTEP_W'(p3)));
     wait_cycles(spacing);
-    put_rx(ref_port(), rec_rx(`MTO_MSG_DELAY_RESP, seq_dreq, wts(t3 - offset + delay), 94'd0, corr
-           ));
+    put_rx(port_of(ch), rec_rx(
+           `MTO_MSG_DELAY_RESP, seq, wts(t3 - offset + delay), 94'd0, corr, 0, '0, ch));
     wait_cycles(spacing);
   endtask
 
@@ -672,30 +951,74 @@ module tb_exch;
     wait_cycles(24);
   endtask
 
-  int base_cnt [8];
-  int base_ofs;
+  int base_cnt[2] [CNT_W];
+  int base_ofs[2];
+
+  function automatic chan_model model_of(input int ch);
+    return (ch == 0) ? ref_model : cand_model;
+  endfunction
 
   task automatic mark();
-    for (int k = 0; k < 8; k++) base_cnt[k] = obs_cnt[k];
-    base_ofs = obs_ofs.size();
+    chan_model m;
+    for (int ch = 0; ch < 2; ch++) begin
+      m = model_of(ch);
+      for (int k = 0; k < CNT_W; k++) base_cnt[ch][k] = m.obs_cnt[k];
+      base_ofs[ch] = m.obs_ofs.size();
+    end
   endtask
 
-  function automatic int delta(input int k);
-    return obs_cnt[k] - base_cnt[k];
+  function automatic int delta(input int k, input int ch = 0);
+    chan_model m = model_of(ch);
+    return m.obs_cnt[k] - base_cnt[ch][k];
+  endfunction
+
+  function automatic int new_offsets(input int ch = 0);
+    chan_model m = model_of(ch);
+    return m.obs_ofs.size() - base_ofs[ch];
   endfunction
 
   task automatic expect_counts(input string name, input int filtered, input int stale_fup,
                                input int stale_dresp, input int gap, input int dly_out,
-                               input int ofs_out, input int reseeds, input int offsets);
-    int want[8];
-    want = '{filtered, stale_fup, stale_dresp, gap, dly_out, ofs_out, reseeds, offsets};
-    for (int k = 0; k < 8; k++)
-      check(delta(k) == want[k], $sformatf(
-            "%s: XCNT[%0d] rose by %0d, expected %0d", name, k, delta(k), want[k]));
+                               input int ofs_out, input int reseeds, input int offsets,
+                               input int evicts = 0, input int expiries = 0, input int ch = 0);
+    int want[CNT_W];
+    want = '{
+        filtered,
+        stale_fup,
+        stale_dresp,
+        gap,
+        dly_out,
+        ofs_out,
+        reseeds,
+        offsets,
+        evicts,
+        expiries
+    };
+    for (int k = 0; k < CNT_W; k++)
+      check(delta(k, ch) == want[k], $sformatf(
+            "%s: %s[%0d] rose by %0d, expected %0d",
+            name,
+            (ch == 0) ? "XCNT" : "CXCNT",
+            k,
+            delta(
+                k, ch
+            ),
+            want[k]
+            ));
   endtask
 
-  function automatic i128_t last_ofs();
-    return obs_ofs[obs_ofs.size()-1];
+  function automatic i128_t last_ofs(input int ch = 0);
+    chan_model m = model_of(ch);
+    return m.obs_ofs[m.obs_ofs.size()-1];
+  endfunction
+
+  function automatic i128_t ofs_at(input int i, input int ch = 0);
+    chan_model m = model_of(ch);
+    return m.obs_ofs[base_ofs[ch]+i];
+  endfunction
+
+  function automatic i128_t ref_mpd_f();
+    return ref_model.mpd_f;
   endfunction
 
   // Run directed cases
@@ -712,7 +1035,7 @@ module tb_exch;
     start_case("two-step pairing");
     // ms = 1484.5 ns, sm = 983.5 ns, so mpd = 1234 ns and ofs = 250.5 ns
     sync_pair(q_of(100, 500000000), 250 * NS + 32768, 1234 * NS);
-    check(obs_ofs.size() == base_ofs, "no offset before the delay filter is seeded");
+    check(new_offsets() == 0, "no offset before the delay filter is seeded");
     delay_pair(q_of(100, 600000000, 32768), 250 * NS + 32768, 1234 * NS);
     drain();
     check(sts_mpd == 32'(1234 * 65536), $sformatf("sts_mpd %0d after the seed", sts_mpd));
@@ -871,7 +1194,7 @@ module tb_exch;
     t[`MTO_TXR_MSG_TYPE] = `MTO_MSG_SYNC;
     put_tx(ref_port(), t);
     wait_cycles(5);
-    // The held Delay_Req is still the kept one
+    // The kept Delay_Req is still in the table
     put_rx(ref_port(), rec_rx(`MTO_MSG_DELAY_RESP, seq_dreq, wts(q_of(105, 1083)), 94'd0, 0));
     drain();
     expect_counts("filters", 12, 0, 0, 0, 0, 0, 0, 0);
@@ -913,10 +1236,9 @@ module tb_exch;
            `MTO_MSG_SYNC, seq_sync, {48'd201, 32'd100}, {48'd200, 30'd999999990, 16'd1}, 0));
     drain();
     ms         = 1834 * NS + 16384;
-    expect_ofs = ms - m_mpd_f + 213000;
-    check(obs_ofs[base_ofs] == expect_ofs, $sformatf(
-          "offset %0d, expected %0d", obs_ofs[base_ofs], expect_ofs));
-    expect_ofs = -110 * NS + 1 - m_mpd_f + 213000;
+    expect_ofs = ms - ref_mpd_f() + 213000;
+    check(ofs_at(0) == expect_ofs, $sformatf("offset %0d, expected %0d", ofs_at(0), expect_ofs));
+    expect_ofs = -110 * NS + 1 - ref_mpd_f() + 213000;
     check(last_ofs() == expect_ofs, $sformatf("offset %0d, expected %0d", last_ofs(), expect_ofs));
     expect_counts("seconds boundary", 0, 0, 0, 0, 0, 0, 0, 2);
   endtask
@@ -952,7 +1274,7 @@ module tb_exch;
     put_rx(ref_port(), rec_rx(
            `MTO_MSG_SYNC, seq_sync, {48'd340, 32'd700000000}, {48'd338, 30'd900000000, 16'd0}, 0));
     drain();
-    check(!sts_ofs_big && last_ofs() == -1800000000 * NS - m_mpd_f + 213000, $sformatf(
+    check(!sts_ofs_big && last_ofs() == -1800000000 * NS - ref_mpd_f() + 213000, $sformatf(
           "offset across minus two seconds %0d", last_ofs()));
     // Saturated seconds
     seq_sync = seq_sync + 16'd1;
@@ -981,7 +1303,7 @@ module tb_exch;
     put_rx(ref_port(), rec_rx(
            `MTO_MSG_SYNC, seq_sync, {48'd350, 32'd3250000000}, {48'd352, 30'd0, 16'd0}, 0));
     drain();
-    check(!sts_ofs_big && last_ofs() == -1250000000 * NS - m_mpd_f + 213000, $sformatf(
+    check(!sts_ofs_big && last_ofs() == -1250000000 * NS - ref_mpd_f() + 213000, $sformatf(
           "offset with t1.ns = 3.25e9 %0d", last_ofs()));
     // t4.ns = 3.0e9 two seconds before t3 gives sm = +1 s
     seq_dreq = seq_dreq + 16'd1;
@@ -1096,7 +1418,7 @@ module tb_exch;
     seq_dreq = seq_dreq + 16'd1;
     put_tx(ref_port(), rec_tx(seq_dreq, ts94(q_of(700, 100000))));
     wait_cycles(7);
-    // Delay_Resp matches the Delay_Req held before the one arriving with it
+    // Delay_Resp matches an entry written before its own cycle
     put_rx(ref_port(), rec_rx(`MTO_MSG_DELAY_RESP, seq_dreq, wts(q_of(700, 101000)), 94'd0, 0));
     put_tx(ref_port(), rec_tx(seq_dreq + 16'd1, ts94(q_of(700, 200000))));
     wait_cycles(7);
@@ -1157,8 +1479,9 @@ module tb_exch;
     start_case("generation change at each pipeline stage");
     for (int d = 1; d <= 10; d++) begin
       seq_sync = seq_sync + 16'd1;
-      put_rx(ref_port(), rec_rx(`MTO_MSG_SYNC, seq_sync, wts(q_of(900 + d, 0)),
-                                ts94(q_of(900 + d, 0) + 1500 * NS), 0));
+      put_rx(ref_port(), rec_rx(
+             `MTO_MSG_SYNC, seq_sync, wts(q_of(900 + d, 0)), ts94(q_of(900 + d, 0) + 1500 * NS), 0
+             ));
       wait_cycles(d);
       commit();
       drain();
@@ -1171,78 +1494,763 @@ module tb_exch;
     end
   endtask
 
+  // Delay_Req table
+
+  // First logged cycle at or after from, -1 when there is none
+  function automatic int first_from(input int log_q[$], input int from);
+    foreach (log_q[i]) if (log_q[i] >= from) return log_q[i];
+    return -1;
+  endfunction
+
+  function automatic int pulse_at(input int ch, input int k, input int from);
+    chan_model m = model_of(ch);
+    return first_from(m.cnt_cycle[k], from);
+  endfunction
+
+  // Delay filter off and ms = 1000 ns, so a delay pair with sm = x shows mpd = (1000 ns + x) / 2
+  localparam i128_t MS_TABLE = 1000 * NS;
+
+  task automatic table_setup(input int ch = 0);
+    cfg_dly_filt = 4'd0;
+    cfg_dly_gate = 0;
+    cfg_ofs_gate = 0;
+    cfg_asym[32*port_of(ch)+:32] = 0;
+    commit();
+    sync_pair(q_of(1100, 0), 0, MS_TABLE, 0, 0, 0, 6, ch);
+  endtask
+
+  // Delay_Req of one sequenceId at slave time t3, the TOD lagging by p3
+  task automatic send_req(input logic [15:0] seq, input i128_t t3, input i128_t p3 = 0,
+                          input int ch = 0, input int spacing = 5);
+    put_tx(port_of(ch), rec_tx(seq, ts94(t3 - p3), PSTEP_W'(p3)));
+    wait_cycles(spacing);
+  endtask
+
+  // Delay_Resp with t4 = t3 + sm, so sm is exact for t3 on a whole ns
+  task automatic send_resp(input logic [15:0] seq, input i128_t t3, input i128_t sm,
+                           input int ch = 0, input int spacing = 5);
+    put_rx(port_of(ch), rec_rx(`MTO_MSG_DELAY_RESP, seq, wts(t3 + sm), 94'd0, 0, 0, '0, ch));
+    wait_cycles(spacing);
+  endtask
+
+  function automatic logic [31:0] table_mpd(input i128_t sm);
+    return 32'((MS_TABLE + sm) >>> 1);
+  endfunction
+
+  task automatic check_mpd(input logic [31:0] want, input string what, input int ch = 0);
+    logic [31:0] seen;
+    seen = (ch == 0) ? sts_mpd : sts_cand_mpd;
+    check(seen == want, $sformatf("%s: mpd %0d, expected %0d", what, seen, want));
+  endtask
+
+  // Delay_Req k of a case: t3 100 us apart and sm = 1100 ns + 10 ns x k
+  function automatic i128_t req_t3(input int k);
+    return q_of(1101, 100000 * (k + 1));
+  endfunction
+
+  function automatic i128_t req_sm(input int k);
+    return (1100 + 10 * k) * NS;
+  endfunction
+
+  // Answer Delay_Req k and check that its own entry was used, or that it was stale
+  task automatic answer(input logic [15:0] base, input int k, input bit stale, input string what,
+                        input int ch = 0);
+    logic [31:0] mpd_prev;
+    mpd_prev = (ch == 0) ? sts_mpd : sts_cand_mpd;
+    send_resp(base + 16'(k), req_t3(k), req_sm(k), ch);
+    drain();
+    check_mpd(stale ? mpd_prev : table_mpd(req_sm(k)), what, ch);
+  endtask
+
+  task automatic case_dreq_order();
+    logic [15:0] b;
+    start_case("Delay_Resps out of order, late, duplicated and lost");
+    table_setup();
+    b = seq_dreq;
+    // Three outstanding, answered as 2, 0, 1
+    for (int k = 0; k < 3; k++) send_req(b + 16'(k), req_t3(k), 0);
+    answer(b, 2, 0, "third Delay_Resp first");
+    answer(b, 0, 0, "first Delay_Resp second");
+    answer(b, 1, 0, "second Delay_Resp last");
+    expect_counts("out of order", 0, 0, 0, 0, 0, 0, 0, 0, 0, 0);
+    mark();
+    // Late after three newer Delay_Reqs
+    for (int k = 3; k < 7; k++) send_req(b + 16'(k), req_t3(k), 0);
+    answer(b, 3, 0, "Delay_Resp after three newer Delay_Reqs");
+    for (int k = 4; k < 7; k++) answer(b, k, 0, $sformatf("Delay_Resp %0d after the late one", k));
+    expect_counts("late", 0, 0, 0, 0, 0, 0, 0, 0, 0, 0);
+    mark();
+    // Four newer evict the oldest
+    for (int k = 7; k < 12; k++) send_req(b + 16'(k), req_t3(k), 0);
+    answer(b, 7, 1, "evicted entry is stale");
+    for (int k = 8; k < 12; k++) answer(b, k, 0, $sformatf("Delay_Resp %0d after an eviction", k));
+    expect_counts("eviction", 0, 0, 1, 0, 0, 0, 0, 0, 1, 0);
+    mark();
+    // Duplicate counts once as stale
+    answer(b, 11, 1, "duplicated Delay_Resp");
+    expect_counts("duplicate", 0, 0, 1, 0, 0, 0, 0, 0, 0, 0);
+    mark();
+    // A lost Delay_Resp costs only its entry
+    for (int k = 12; k < 15; k++) send_req(b + 16'(k), req_t3(k), 0);
+    answer(b, 12, 0, "Delay_Resp before the lost one");
+    answer(b, 14, 0, "Delay_Resp after the lost one");
+    for (int k = 15; k < 19; k++) send_req(b + 16'(k), req_t3(k), 0);
+    answer(b, 13, 1, "lost entry was the one evicted");
+    for (int k = 15; k < 19; k++) answer(b, k, 0, $sformatf("Delay_Resp %0d after a loss", k));
+    expect_counts("lost", 0, 0, 1, 0, 0, 0, 0, 0, 1, 0);
+    mark();
+    // Overwrite keeps the newer t3 and makes the entry the newest
+    send_req(b + 16'd19, req_t3(30), 0);
+    for (int k = 20; k < 23; k++) send_req(b + 16'(k), req_t3(k), 0);
+    send_req(b + 16'd19, req_t3(19), 0);
+    send_req(b + 16'd23, req_t3(23), 0);
+    answer(b, 20, 1, "oldest write evicted after an overwrite");
+    answer(b, 19, 0, "overwritten entry uses the newer t3");
+    for (int k = 21; k < 24; k++)
+      answer(b, k, 0, $sformatf("Delay_Resp %0d after an overwrite", k));
+    expect_counts("overwrite", 0, 0, 1, 0, 0, 0, 0, 0, 1, 0);
+    seq_dreq = b + 16'd24;
+  endtask
+
+  task automatic case_dreq_same_cycle();
+    logic [15:0] b;
+    int n;
+    start_case("Delay_Resp and Delay_Req in the same cycle");
+    table_setup();
+    b = seq_dreq;
+    for (int k = 0; k < 4; k++) send_req(b + 16'(k), req_t3(k), 0);
+    // The released entry takes the new Delay_Req, nothing is evicted
+    put_rx(ref_port(), rec_rx(`MTO_MSG_DELAY_RESP, b, wts(req_t3(0) + req_sm(0)), 94'd0, 0));
+    put_tx(ref_port(), rec_tx(b + 16'd4, ts94(req_t3(4))));
+    n = cycle;
+    drain();
+    check_mpd(table_mpd(req_sm(0)), "Delay_Resp with a Delay_Req in its cycle");
+    check(pulse_at(0, K_EVICT, n) < 0, "no eviction when the Delay_Resp frees an entry");
+    for (int k = 1; k < 5; k++)
+      answer(b, k, 0, $sformatf("Delay_Resp %0d after the shared cycle", k));
+    // One sequenceId in both: the Delay_Resp takes the old t3, the entry the new one
+    send_req(b + 16'd5, req_t3(40), 0);
+    put_rx(ref_port(), rec_rx(`MTO_MSG_DELAY_RESP, b + 16'd5, wts(req_t3(40) + req_sm(6)), 94'd0, 0
+           ));
+    put_tx(ref_port(), rec_tx(b + 16'd5, ts94(req_t3(5))));
+    drain();
+    check_mpd(table_mpd(req_sm(6)), "Delay_Resp uses the entry before its cycle");
+    answer(b, 5, 0, "entry rewritten in the same cycle");
+    expect_counts("same cycle table", 0, 0, 0, 0, 0, 0, 0, 0, 0, 0);
+    seq_dreq = b + 16'd6;
+  endtask
+
+  task automatic pulse_epochs(input int n, input int spacing = 4);
+    repeat (n) begin
+      epoch = 1'b1;
+      wait_cycles(spacing);
+    end
+  endtask
+
+  task automatic case_dreq_expiry();
+    logic [15:0] b;
+    int m, first;
+    start_case("Delay_Req expiry after EXCH_TIMEOUT epochs");
+    cfg_exch_timeout = 16'd3;
+    table_setup();
+    b = seq_dreq;
+    // Two epochs leave the entry
+    send_req(b, req_t3(0), 0);
+    pulse_epochs(2);
+    answer(b, 0, 0, "Delay_Resp after two of three epochs");
+    expect_counts("no expiry", 0, 0, 0, 0, 0, 0, 0, 0, 0, 0);
+    mark();
+    // The third epoch releases it, counted 3 cycles later
+    send_req(b + 16'd1, req_t3(1), 0);
+    pulse_epochs(2);
+    epoch = 1'b1;
+    m = cycle;
+    wait_cycles(8);
+    check(pulse_at(0, K_EXPIRE, m) == m + 3, $sformatf(
+          "DREQ_EXPIRE at epoch + %0d, expected + 3", pulse_at(0, K_EXPIRE, m) - m));
+    answer(b, 1, 1, "expired entry is stale");
+    expect_counts("one expiry", 0, 0, 1, 0, 0, 0, 0, 0, 0, 1);
+    mark();
+    // Four at once are counted one per cycle
+    for (int k = 2; k < 6; k++) send_req(b + 16'(k), req_t3(k), 0);
+    pulse_epochs(2);
+    epoch = 1'b1;
+    m = cycle;
+    wait_cycles(10);
+    for (int i = 0; i < 4; i++)
+      check(pulse_at(0, K_EXPIRE, m + 3 + i) == m + 3 + i, $sformatf(
+            "expiry %0d of four at epoch + %0d", i, pulse_at(0, K_EXPIRE, m + 3 + i) - m));
+    check(pulse_at(0, K_EXPIRE, m + 7) < 0, "exactly four expiries");
+    answer(b, 2, 1, "first of four expired entries");
+    expect_counts("four expiries", 0, 0, 1, 0, 0, 0, 0, 0, 0, 4);
+    mark();
+    // A Delay_Resp in the expiring epoch's cycle still matches
+    send_req(b + 16'd6, req_t3(6), 0);
+    pulse_epochs(2);
+    epoch = 1'b1;
+    answer(b, 6, 0, "Delay_Resp in the expiring cycle");
+    expect_counts("Delay_Resp wins", 0, 0, 0, 0, 0, 0, 0, 0, 0, 0);
+    mark();
+    // Expiring entries are free for a Delay_Req in their cycle
+    for (int k = 7; k < 11; k++) send_req(b + 16'(k), req_t3(k), 0);
+    pulse_epochs(2);
+    epoch = 1'b1;
+    send_req(b + 16'd11, req_t3(11), 0);
+    wait_cycles(8);
+    pulse_epochs(2);
+    answer(b, 11, 0, "Delay_Req written in an expiring cycle");
+    expect_counts("expiry frees entries", 0, 0, 0, 0, 0, 0, 0, 0, 0, 4);
+    mark();
+    // An entry written in an epoch cycle is not aged by that epoch
+    epoch = 1'b1;
+    send_req(b + 16'd12, req_t3(12), 0);
+    pulse_epochs(2);
+    answer(b, 12, 0, "entry written with an epoch survives two more");
+    epoch = 1'b1;
+    send_req(b + 16'd13, req_t3(13), 0);
+    pulse_epochs(3);
+    answer(b, 13, 1, "entry written with an epoch expires at the third after");
+    expect_counts("written at an epoch", 0, 0, 1, 0, 0, 0, 0, 0, 0, 1);
+    mark();
+    // EXCH_TIMEOUT = 0 keeps entries
+    cfg_exch_timeout = 16'd0;
+    commit();
+    sync_pair(q_of(1100, 500000), 0, MS_TABLE, 0, 0, 0, 6);
+    send_req(b + 16'd14, req_t3(14), 0);
+    pulse_epochs(12);
+    answer(b, 14, 0, "no expiry with EXCH_TIMEOUT = 0");
+    expect_counts("timeout off", 0, 0, 0, 0, 0, 0, 0, 0, 0, 0);
+    mark();
+    // A restart clears the table without counting
+    cfg_exch_timeout = 16'd2;
+    commit();
+    send_req(b + 16'd15, req_t3(15), 0);
+    send_req(b + 16'd16, req_t3(16), 0);
+    commit();
+    pulse_epochs(4);
+    answer(b, 15, 1, "entry from before a restart");
+    expect_counts("restart", 0, 0, 1, 0, 0, 0, 0, 0, 0, 0);
+    cfg_exch_timeout = 16'd0;
+    commit();
+    seq_dreq = b + 16'd17;
+  endtask
+
+  // Pending steps
+
+  task automatic case_pstep();
+    i128_t p2, p3, ms, sm, mpd_before, want;
+    logic [15:0] seq;
+    logic [79:0] t1;
+    logic [93:0] t2;
+    start_case("pending step carried with t2 and t3");
+    cfg_dly_filt = 4'd0;
+    cfg_dly_gate = 0;
+    cfg_ofs_gate = 0;
+    cfg_asym[32*ref_port()+:32] = 0;
+    commit();
+    // TOD behind by the carried step gives the offset without it
+    sync_pair(q_of(1200, 0), 250 * NS + 32768, 1234 * NS, 1, 0, 0, 10, 0,
+              -(i128_t'(7) <<< 40) - 12345);
+    delay_pair(q_of(1200, 100000, 32768), 250 * NS + 32768, 1234 * NS, 0, 10, 0,
+               (i128_t'(3) <<< 44) + 777);
+    sync_pair(q_of(1200, 200000), 250 * NS + 32768, 1234 * NS, 0, 0, 0, 10, 0, 98765);
+    drain();
+    check(sts_mpd == 32'(1234 * 65536), $sformatf("mpd with steps on t2 and t3 %0d", sts_mpd));
+    check(last_ofs() == 250 * NS + 32768, $sformatf(
+          "offset with a step on t2 %0d, expected 250.5 ns", last_ofs()));
+    sync_pair(q_of(1200, 300000), 250 * NS + 32768, 1234 * NS, 1, 0, 0, 10, 0,
+              (i128_t'(1) <<< 46) + 1);
+    drain();
+    check(last_ofs() == 250 * NS + 32768, $sformatf(
+          "two-step offset with a step on t2 %0d", last_ofs()));
+    expect_counts("steps removed", 0, 0, 0, 0, 0, 0, 0, 2);
+    mark();
+    // ms takes +p2 of the Sync, the Follow_Up's value is not used
+    t1 = {48'd1201, 32'd0};
+    t2 = {48'd1201, 30'd1500, 16'd0};
+    for (int i = 0; i < 3; i++) begin
+      p2  = (i == 0) ? -(i128_t'(1) <<< 47) : (i == 1) ? (i128_t'(1) <<< 47) - 1 : -3;
+      seq = next_sync_seq(0);
+      put_rx(ref_port(), rec_rx(`MTO_MSG_SYNC, seq, 80'd0, t2, 0, 1, PSTEP_W'(p2)));
+      wait_cycles(6);
+      put_rx(ref_port(), rec_rx(`MTO_MSG_FOLLOW_UP, seq, t1, 94'd0, 0, 0, PSTEP_W'(i128_t'(999))));
+      drain();
+      want = 1500 * NS + p2 - 1234 * NS;
+      check(last_ofs() == want, $sformatf(
+            "two-step ms with p2 = %0d: offset %0d, expected %0d", p2, last_ofs(), want));
+      seq = next_sync_seq(0);
+      put_rx(ref_port(), rec_rx(`MTO_MSG_SYNC, seq, t1, t2, 0, 0, PSTEP_W'(p2)));
+      drain();
+      check(last_ofs() == want, $sformatf(
+            "one-step ms with p2 = %0d: offset %0d, expected %0d", p2, last_ofs(), want));
+    end
+    // sm takes -p3 of the entry, the Delay_Resp's value is not used
+    ms = 1500 * NS - 3;
+    for (int i = 0; i < 3; i++) begin
+      p3  = (i == 0) ? 327683 : (i == 1) ? -(i128_t'(5) * NS) - 1 : 0;
+      seq = next_dreq_seq(0);
+      put_tx(ref_port(), rec_tx(seq, {48'd1202, 30'd7000, 16'd0}, PSTEP_W'(p3)));
+      wait_cycles(6);
+      put_rx(ref_port(), rec_rx(
+             `MTO_MSG_DELAY_RESP, seq, {48'd1202, 32'd8300}, 94'd0, 0, 0, PSTEP_W'(i128_t'(-4444))
+             ));
+      drain();
+      sm   = 1300 * NS - p3;
+      want = (ms + sm) >>> 1;
+      check(sts_mpd == 32'(want), $sformatf(
+            "sm with p3 = %0d: mpd %0d, expected %0d", p3, sts_mpd, want));
+    end
+    expect_counts("raw steps", 0, 0, 0, 0, 0, 0, 0, 6);
+  endtask
+
+  // Candidate channel
+
+  localparam int CAND_ASYM = 12345;
+
+  task automatic cand_setup(input int port);
+    cfg_cand_en = 1'b1;
+    cfg_cand_port = 3'(port);
+    cfg_cand_master_id = {CAND_CLOCK, CAND_PORT};
+    cfg_dly_filt = 4'd0;
+    cfg_dly_gate = 0;
+    cfg_ofs_gate = 0;
+    cfg_asym[32*ref_port()+:32] = 0;
+    cfg_asym[32*port+:32] = 32'(CAND_ASYM);
+    commit();
+  endtask
+
+  // One-step Sync pairs on both channels in the same cycles
+  task automatic both_syncs(input i128_t t1, input i128_t ref_ofs, input i128_t cand_ofs,
+                            input i128_t delay);
+    logic [15:0] rs, cs;
+    rs = next_sync_seq(0);
+    cs = next_sync_seq(1);
+    put_rx(port_of(0), rec_rx(`MTO_MSG_SYNC, rs, wts(t1), ts94(q_wts(wts(t1)) + ref_ofs + delay), 0
+           ));
+    put_rx(port_of(1), rec_rx(
+           `MTO_MSG_SYNC, cs, wts(t1), ts94(q_wts(wts(t1)) + cand_ofs + delay), 0, 0, '0, 1));
+    wait_cycles(8);
+  endtask
+
+  task automatic both_delays(input i128_t t3, input i128_t ref_ofs, input i128_t cand_ofs,
+                             input i128_t delay);
+    logic [15:0] rs, cs;
+    rs = next_dreq_seq(0);
+    cs = next_dreq_seq(1);
+    put_tx(port_of(0), rec_tx(rs, ts94(t3)));
+    put_tx(port_of(1), rec_tx(cs, ts94(t3)));
+    wait_cycles(8);
+    put_rx(port_of(0), rec_rx(`MTO_MSG_DELAY_RESP, rs, wts(t3 - ref_ofs + delay), 94'd0, 0));
+    put_rx(port_of(1), rec_rx(
+           `MTO_MSG_DELAY_RESP, cs, wts(t3 - cand_ofs + delay), 94'd0, 0, 0, '0, 1));
+    wait_cycles(8);
+  endtask
+
+  task automatic case_cand_pairing();
+    logic [RXR_W-1:0] r;
+    start_case("candidate channel pairs its own port");
+    cand_setup(2);
+    both_syncs(q_of(1300, 0), 40 * NS, -70 * NS, 2000 * NS);
+    both_delays(q_of(1300, 100000), 40 * NS, -70 * NS, 2000 * NS);
+    both_syncs(q_of(1300, 200000), 40 * NS, -70 * NS, 2000 * NS);
+    drain();
+    check(last_ofs(0) == 40 * NS, $sformatf("reference offset %0d", last_ofs(0)));
+    check(last_ofs(1) == -70 * NS - CAND_ASYM, $sformatf("candidate offset %0d", last_ofs(1)));
+    check($signed(sts_cand_ofs) == 64'(-70 * NS - CAND_ASYM), "sts_cand_ofs holds it");
+    check(sts_cand_mpd == 32'(2000 * 65536), $sformatf("sts_cand_mpd %0d", sts_cand_mpd));
+    check(sts_mpd == 32'(2000 * 65536), $sformatf("sts_mpd %0d", sts_mpd));
+    check(sts_cand_valid && sts_ref_valid, "both channels valid");
+    expect_counts("candidate pairs", 0, 0, 0, 0, 0, 0, 0, 1, 0, 0, 1);
+    expect_counts("reference beside the candidate", 0, 0, 0, 0, 0, 0, 0, 1, 0, 0, 0);
+    mark();
+    // Candidate master on the reference port and reference master on the candidate port
+    sync_pair(q_of(1301, 0), 0, 2000 * NS, 1, 0, 0, 8, 0);
+    r = rec_rx(
+        `MTO_MSG_SYNC,
+        cand_seq_sync + 16'd1,
+        wts(
+            q_of(1301, 100)
+        ),
+        ts94(
+            q_of(1301, 2100)
+        ),
+        0,
+        0,
+        '0,
+        1
+    );
+    put_rx(port_of(0), r);
+    wait_cycles(6);
+    r = rec_rx(`MTO_MSG_SYNC, seq_sync + 16'd1, wts(q_of(1301, 100)), ts94(q_of(1301, 2100)), 0);
+    put_rx(port_of(1), r);
+    wait_cycles(6);
+    // Delay_Resp naming the reference port on the candidate port
+    cand_seq_dreq = cand_seq_dreq + 16'd1;
+    put_tx(port_of(1), rec_tx(cand_seq_dreq, ts94(q_of(1301, 200000))));
+    wait_cycles(6);
+    r = rec_rx(`MTO_MSG_DELAY_RESP, cand_seq_dreq, wts(q_of(1301, 202000)), 94'd0, 0, 0, '0, 1);
+    r[`MTO_PR_REQ_ID] = {OWN_CLOCK, 16'(port_of(0) + 1)};
+    put_rx(port_of(1), r);
+    wait_cycles(6);
+    // Delay_Req on the reference port does not reach the candidate table
+    seq_dreq = seq_dreq + 16'd1;
+    put_tx(port_of(0), rec_tx(seq_dreq, ts94(q_of(1301, 300000))));
+    wait_cycles(6);
+    put_rx(port_of(1), rec_rx(
+           `MTO_MSG_DELAY_RESP, seq_dreq, wts(q_of(1301, 302000)), 94'd0, 0, 0, '0, 1));
+    wait_cycles(6);
+    put_rx(port_of(0), rec_rx(`MTO_MSG_DELAY_RESP, seq_dreq, wts(q_of(1301, 302000)), 94'd0, 0));
+    drain();
+    expect_counts("reference ignores the candidate port", 1, 0, 0, 0, 0, 0, 0, 1, 0, 0, 0);
+    expect_counts("candidate ignores the reference port", 2, 0, 1, 0, 0, 0, 0, 0, 0, 0, 1);
+    mark();
+    // Candidate on the reference port pairs the same records under its own master identity
+    cfg_cand_port = cfg_ref_port;
+    cfg_cand_master_id = cfg_master_id;
+    commit();
+    sync_pair(q_of(1302, 0), 15 * NS, 2000 * NS, 0);
+    delay_pair(q_of(1302, 100000), 15 * NS, 2000 * NS);
+    sync_pair(q_of(1302, 200000), 15 * NS, 2000 * NS, 1);
+    drain();
+    check(last_ofs(0) == 15 * NS && last_ofs(1) == 15 * NS, $sformatf(
+          "one port for both channels: %0d and %0d", last_ofs(0), last_ofs(1)));
+    expect_counts("shared port, reference", 0, 0, 0, 0, 0, 0, 0, 1, 0, 0, 0);
+    expect_counts("shared port, candidate", 0, 0, 0, 0, 0, 0, 0, 1, 0, 0, 1);
+    cfg_cand_en = 1'b0;
+    cfg_cand_port = 3'd2;
+    cfg_cand_master_id = {CAND_CLOCK, CAND_PORT};
+    commit();
+  endtask
+
+  task automatic cand_seed(input i128_t t, input i128_t offset);
+    sync_pair(t, offset, 2000 * NS, 0, 0, 0, 8, 1);
+    delay_pair(t + 100000 * NS, offset, 2000 * NS, 0, 8, 1);
+  endtask
+
+  task automatic case_cand_restart();
+    int m, n;
+    logic [63:0] ofs_before;
+    logic [31:0] mpd_before;
+    logic [RXR_W-1:0] r;
+    start_case("candidate restart on enable, port and generation");
+    cand_setup(2);
+    sync_pair(q_of(1400, 0), 30 * NS, 2000 * NS, 0);
+    delay_pair(q_of(1400, 100000), 30 * NS, 2000 * NS);
+    sync_pair(q_of(1400, 200000), 30 * NS, 2000 * NS, 0);
+    cand_seed(q_of(1400, 300000), 60 * NS);
+    sync_pair(q_of(1400, 500000), 60 * NS, 2000 * NS, 0, 0, 0, 8, 1);
+    drain();
+    check(sts_cand_valid && sts_ref_valid, "both channels valid before the restarts");
+    ofs_before = sts_cand_ofs;
+    mpd_before = sts_cand_mpd;
+    // Disable: held cleared, nothing counted, status kept
+    cfg_cand_en = 1'b0;
+    m = cycle;
+    wait_cycles(2);
+    check(first_from(cand_model.valid_fall, m) == m + 1, $sformatf(
+          "sts_cand_valid falls at disable + %0d", first_from(cand_model.valid_fall, m) - m));
+    mark();
+    cand_seed(q_of(1401, 0), 60 * NS);
+    r = rec_rx(`MTO_MSG_SYNC, cand_seq_sync + 16'd1, 80'd0, 94'd0, 0);
+    put_rx(port_of(1), r);
+    drain();
+    expect_counts("disabled candidate", 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 1);
+    check(sts_cand_ofs == ofs_before && sts_cand_mpd == mpd_before,
+          "candidate status holds while disabled");
+    check(sts_ref_valid, "reference untouched by the candidate");
+    mark();
+    // A record in the enable cycle is judged, one before it is not
+    r = rec_rx(`MTO_MSG_SYNC, 16'd0, 80'd0, 94'd0, 0, 0, '0, 1);
+    r[`MTO_PR_DOMAIN] = cfg_domain + 8'd1;
+    put_rx(port_of(1), r);
+    wait_cycles(1);
+    cfg_cand_en = 1'b1;
+    put_rx(port_of(1), r);
+    wait_cycles(6);
+    expect_counts("enable boundary", 1, 0, 0, 0, 0, 0, 0, 0, 0, 0, 1);
+    mark();
+    // After enable an offset needs a new delay seed
+    sync_pair(q_of(1402, 0), 60 * NS, 2000 * NS, 0, 0, 0, 8, 1);
+    drain();
+    check(!sts_cand_valid && new_offsets(1) == 0, "no candidate offset before a new seed");
+    cand_seed(q_of(1402, 100000), 80 * NS);
+    n = cycle;
+    sync_pair(q_of(1402, 300000), 80 * NS, 2000 * NS, 0, 0, 0, 20, 1);
+    check(first_from(cand_model.obs_ofs_cycle, n) == n + 15, $sformatf(
+          "cand_ofs_valid at record + %0d", first_from(cand_model.obs_ofs_cycle, n) - n));
+    check(first_from(cand_model.valid_rise, n) == n + 15, $sformatf(
+          "sts_cand_valid rises at record + %0d", first_from(cand_model.valid_rise, n) - n));
+    check(last_ofs(1) == 80 * NS - CAND_ASYM, $sformatf("candidate offset %0d", last_ofs(1)));
+    // A held Sync does not survive a disable and enable
+    cand_seq_sync = cand_seq_sync + 16'd1;
+    put_rx(port_of(1), rec_rx(
+           `MTO_MSG_SYNC, cand_seq_sync, 80'd0, ts94(q_of(1402, 400000)), 0, 1, '0, 1));
+    wait_cycles(4);
+    cfg_cand_en = 1'b0;
+    wait_cycles(1);
+    cfg_cand_en = 1'b1;
+    wait_cycles(4);
+    put_rx(port_of(1), rec_rx(
+           `MTO_MSG_FOLLOW_UP, cand_seq_sync, wts(q_of(1402, 398000)), 94'd0, 0, 0, '0, 1));
+    drain();
+    expect_counts("restart by enable", 0, 1, 0, 0, 0, 0, 0, 1, 0, 0, 1);
+    mark();
+    // Port change restarts on the new port with its own asymmetry and identity
+    cand_seed(q_of(1403, 0), 80 * NS);
+    sync_pair(q_of(1403, 200000), 80 * NS, 2000 * NS, 0, 0, 0, 8, 1);
+    drain();
+    check(sts_cand_valid, "candidate valid on port 2");
+    cfg_asym[32*3+:32] = -32'sd777;
+    cfg_cand_port = 3'd3;
+    m = cycle;
+    wait_cycles(2);
+    check(first_from(cand_model.valid_fall, m) == m + 1, $sformatf(
+          "sts_cand_valid falls at port change + %0d", first_from(cand_model.valid_fall, m) - m));
+    sync_pair(q_of(1404, 0), -90 * NS, 2000 * NS, 0, 0, 0, 8, 1);
+    drain();
+    check(new_offsets(1) == 1, "no offset from the unseeded new port");
+    cand_seed(q_of(1404, 100000), -90 * NS);
+    sync_pair(q_of(1404, 300000), -90 * NS, 2000 * NS, 0, 0, 0, 8, 1);
+    drain();
+    check(last_ofs(1) == -90 * NS + 777, $sformatf("offset on port 3 %0d", last_ofs(1)));
+    // Port 2 is ignored now
+    put_rx(
+        2, rec_rx(
+        `MTO_MSG_SYNC, cand_seq_sync + 16'd1, wts(q_of(1404, 0)), ts94(q_of(1404, 9)), 0, 0, '0, 1
+        ));
+    drain();
+    expect_counts("restart by port", 0, 0, 0, 0, 0, 0, 0, 2, 0, 0, 1);
+    mark();
+    // Generation change restarts both, status values hold
+    ofs_before = sts_cand_ofs;
+    mpd_before = sts_cand_mpd;
+    cfg_gen = cfg_gen + 8'd1;
+    m = cycle;
+    wait_cycles(2);
+    check(first_from(cand_model.valid_fall, m) == m + 1 && first_from(ref_model.valid_fall, m
+          ) == m + 1, "both valid flags fall at a generation change + 1");
+    check(sts_cand_ofs == ofs_before && sts_cand_mpd == mpd_before,
+          "candidate status holds across a restart");
+    // Reference valid rises with its first offset after the restart
+    sync_pair(q_of(1405, 0), 30 * NS, 2000 * NS, 0);
+    delay_pair(q_of(1405, 100000), 30 * NS, 2000 * NS);
+    n = cycle;
+    sync_pair(q_of(1405, 200000), 30 * NS, 2000 * NS, 0, 0, 0, 20);
+    check(first_from(ref_model.valid_rise, n) == n + 15, $sformatf(
+          "sts_ref_valid rises at record + %0d", first_from(ref_model.valid_rise, n) - n));
+    cfg_cand_en   = 1'b0;
+    cfg_cand_port = 3'd2;
+    commit();
+  endtask
+
+  // Counter timing of the table against its record
+  task automatic case_table_timing();
+    logic [15:0] b;
+    int n;
+    start_case("DREQ_EVICT timing on both channels");
+    cand_setup(2);
+    for (int ch = 0; ch < 2; ch++) begin
+      b = (ch == 0) ? seq_dreq : cand_seq_dreq;
+      for (int k = 1; k <= 4; k++) send_req(b + 16'(k), req_t3(k), 0, ch);
+      n = cycle;
+      send_req(b + 16'd5, req_t3(5), 0, ch, 8);
+      check(pulse_at(ch, K_EVICT, n) == n + 3, $sformatf(
+            "channel %0d DREQ_EVICT at record + %0d", ch, pulse_at(ch, K_EVICT, n) - n));
+      if (ch == 0) seq_dreq = b + 16'd5;
+      else cand_seq_dreq = b + 16'd5;
+    end
+    drain();
+    expect_counts("reference evict", 0, 0, 0, 0, 0, 0, 0, 0, 1, 0, 0);
+    expect_counts("candidate evict", 0, 0, 0, 0, 0, 0, 0, 0, 1, 0, 1);
+    cfg_cand_en = 1'b0;
+    commit();
+  endtask
+
   // Run random traffic against the model
 
+  typedef struct {
+    logic [15:0] seq;
+    i128_t       t4;
+    int          ch;
+  } pending_t;
+
+  function automatic i128_t random_pstep();
+    int pick;
+    pick = $urandom_range(0, 9);
+    if (pick < 5) return 0;
+    if (pick < 9) return i128_t'($signed($urandom_range(0, 2000000))) - 1000000;
+    return (i128_t'($signed($urandom_range(0, 2000000))) - 1000000) <<< 26;
+  endfunction
+
   task automatic case_random(input int count);
-    i128_t t, offset, delay;
-    int    pick;
+    i128_t t, p, offset[2], delay[2];
+    int pick, ch, idx;
+    logic [15:0] seq;
     logic [RXR_W-1:0] r;
+    pending_t pend[$];
+    pending_t e;
     start_case($sformatf("random traffic, %0d exchanges", count));
-    t      = q_of(1000, 0);
-    offset = 300 * NS;
-    delay  = 2000 * NS;
+    t                = q_of(2000, 0);
+    offset[0]        = 300 * NS;
+    offset[1]        = -500 * NS;
+    delay[0]         = 2000 * NS;
+    delay[1]         = 3000 * NS;
+    cfg_cand_en      = 1'b1;
+    cfg_exch_timeout = 16'd3;
+    commit();
     for (int i = 0; i < count; i++) begin
-      pick   = $urandom_range(0, 99);
-      t      = t + i128_t'($urandom_range(1, 50000000)) * NS;
-      offset = offset + i128_t'($signed($urandom_range(0, 2000))) - 1000;
-      if (pick < 30) begin
-        sync_pair(t, offset + i128_t'($urandom_range(0, 4000)), delay, $urandom_range(0, 1),
+      pick = $urandom_range(0, 99);
+      ch   = ($urandom_range(0, 2) == 0) ? 1 : 0;
+      p    = random_pstep();
+      t    = t + i128_t'($urandom_range(1, 50000000)) * NS;
+      for (int c = 0; c < 2; c++)
+      offset[c] = offset[c] + i128_t'($signed($urandom_range(0, 2000))) - 1000;
+      if ($urandom_range(0, 19) == 0) epoch = 1'b1;
+      if (pick < 24) begin
+        sync_pair(t, offset[ch] + i128_t'($urandom_range(0, 4000)), delay[ch], $urandom_range(0, 1),
                   64'($urandom_range(0, 100000)), 64'($signed($urandom_range(0, 2000)) - 1000),
-                  $urandom_range(4, 12));
-      end else if (pick < 55) begin
-        delay_pair(t, offset, delay + i128_t'($urandom_range(0, 4000)) * NS / 64,
-                   64'($urandom_range(0, 50000)), $urandom_range(4, 12));
-      end else if (pick < 62) begin
+                  $urandom_range(4, 12), ch, p);
+      end else if (pick < 40) begin
+        delay_pair(t, offset[ch], delay[ch] + i128_t'($urandom_range(0, 4000)) * NS / 64,
+                   64'($urandom_range(0, 50000)), $urandom_range(4, 12), ch, p);
+      end else if (pick < 45) begin
         // Spike for the gates
-        sync_pair(t, offset + i128_t'($urandom_range(0, 1)) * 5000 * NS, delay, 1, 0, 0,
-                  $urandom_range(4, 12));
-      end else if (pick < 67) begin
-        delay_pair(t, offset, delay + 3000 * NS, 0, $urandom_range(4, 12));
-      end else if (pick < 72) begin
+        sync_pair(t, offset[ch] + i128_t'($urandom_range(0, 1)) * 5000 * NS, delay[ch], 1, 0, 0,
+                  $urandom_range(4, 12), ch, p);
+      end else if (pick < 48) begin
+        delay_pair(t, offset[ch], delay[ch] + 3000 * NS, 0, $urandom_range(4, 12), ch, p);
+      end else if (pick < 54) begin
+        // Delay_Req left outstanding
+        seq = next_dreq_seq(ch);
+        put_tx(port_of(ch), rec_tx(seq, ts94(t - p), PSTEP_W'(p)));
+        e.seq = seq;
+        e.t4  = t - offset[ch] + delay[ch];
+        e.ch  = ch;
+        pend.push_back(e);
+        if (pend.size() > 12) pend.delete(0);
+        wait_cycles($urandom_range(4, 12));
+      end else if (pick < 61) begin
+        // Delay_Resp in any order, sometimes twice, sometimes with a Delay_Req
+        if (pend.size() != 0) begin
+          idx = $urandom_range(0, pend.size() - 1);
+          e   = pend[idx];
+          put_rx(port_of(e.ch), rec_rx(
+                 `MTO_MSG_DELAY_RESP,
+                 e.seq,
+                 wts(
+                     e.t4
+                 ),
+                 94'd0,
+                 64'($urandom_range(
+                     0, 50000
+                 )),
+                 0,
+                 PSTEP_W'(random_pstep()),
+                 e.ch
+                 ));
+          if ($urandom_range(0, 4) != 0) pend.delete(idx);
+          if ($urandom_range(0, 2) == 0) begin
+            seq = ($urandom_range(0, 3) == 0) ? e.seq : next_dreq_seq(e.ch);
+            put_tx(port_of(e.ch), rec_tx(seq, ts94(t - p), PSTEP_W'(p)));
+            e.seq = seq;
+            e.t4  = t - offset[e.ch] + delay[e.ch];
+            pend.push_back(e);
+          end
+        end
+        wait_cycles($urandom_range(4, 12));
+      end else if (pick < 65) begin
         // Corrupted or stray record
-        r = rec_rx(4'($urandom_range(0, 9)), 16'($urandom), wts(t), ts94(t + offset),
-                   64'($urandom));
+        r = rec_rx(
+            4'($urandom_range(
+                0, 9
+            )),
+            16'($urandom),
+            wts(
+                t
+            ),
+            ts94(
+                t + offset[ch]
+            ),
+            64'($urandom),
+            0,
+            PSTEP_W'(p),
+            ch
+        );
         if ($urandom_range(0, 1)) r[`MTO_PR_DOMAIN] = 8'($urandom);
         if ($urandom_range(0, 3) == 0) r[`MTO_RXR_GEN] = 8'($urandom);
-        put_rx(ref_port(), r);
-        if ($urandom_range(0, 1)) put_tx(ref_port(), rec_tx(16'($urandom), ts94(t)));
+        put_rx(port_of(ch), r);
+        if ($urandom_range(0, 1)) put_tx(port_of(ch), rec_tx(16'($urandom), ts94(t)));
         wait_cycles($urandom_range(4, 12));
-      end else if (pick < 77) begin
+      end else if (pick < 69) begin
         put_rx(int'($urandom_range(0, P - 1)), rec_rx(
-               `MTO_MSG_SYNC, seq_sync + 16'd1, wts(t), ts94(t + delay), 0));
+               `MTO_MSG_SYNC, seq_sync + 16'd1, wts(t), ts94(t + delay[0]), 0));
         put_tx(int'($urandom_range(0, P - 1)), rec_tx(seq_dreq + 16'd1, ts94(t)));
         wait_cycles($urandom_range(4, 12));
-      end else if (pick < 80) begin
-        seq_sync = seq_sync + 16'($urandom_range(1, 3));
-      end else if (pick < 83) begin
+      end else if (pick < 71) begin
+        if (ch == 0) seq_sync = seq_sync + 16'($urandom_range(1, 3));
+        else cand_seq_sync = cand_seq_sync + 16'($urandom_range(1, 3));
+      end else if (pick < 73) begin
         reseed = 1'b1;
         wait_cycles($urandom_range(1, 20));
-      end else if (pick < 85) begin
+      end else if (pick < 77) begin
+        epoch = 1'b1;
+        wait_cycles($urandom_range(1, 8));
+      end else if (pick < 79) begin
         // Offsets of whole seconds, big or not
         sync_pair(t, (i128_t'($urandom_range(0, 18)) - 9) * Q_PER_SEC + i128_t'($urandom_range(
-                  0, 999999999)) * NS, delay, $urandom_range(0, 1), 0, 0, 6);
-      end else if (pick < 88) begin
+                  0, 999999999)) * NS, delay[ch], $urandom_range(0, 1), 0, 0, 6, ch);
+      end else if (pick < 82) begin
         cfg_dly_filt = 4'($urandom_range(0, 8));
         cfg_dly_gate = ($urandom_range(0, 2) == 0) ? 32'd0 : 32'($urandom_range(1, 4000)) * 65536;
         cfg_ofs_gate = ($urandom_range(0, 2) == 0) ? 32'd0 : 32'($urandom_range(1, 4000)) * 65536;
         cfg_reseed_cnt = 8'($urandom_range(0, 5));
+        cfg_exch_timeout = 16'($urandom_range(0, 4));
         cfg_asym[32*ref_port()+:32] = 32'($signed($urandom_range(0, 200000)) - 100000);
+        cfg_asym[32*port_of(1)+:32] = 32'($signed($urandom_range(0, 200000)) - 100000);
         if ($urandom_range(0, 3) == 0) cfg_ref_port = 3'($urandom_range(0, P - 1));
+        if ($urandom_range(0, 3) == 0) cfg_cand_port = 3'($urandom_range(0, P - 1));
+        if ($urandom_range(0, 5) == 0) cfg_cand_en = !cfg_cand_en;
         commit();
         wait_cycles($urandom_range(0, 1) ? 1 : 30);
+      end else if (pick < 84) begin
+        // Candidate restart without a new generation
+        if ($urandom_range(0, 1)) cfg_cand_port = 3'($urandom_range(0, P - 1));
+        else cfg_cand_en = !cfg_cand_en;
+        if (!cfg_cand_en && ($urandom_range(0, 1) == 0)) cfg_cand_en = 1'b1;
+        wait_cycles($urandom_range(1, 30));
       end else begin
         wait_cycles($urandom_range(1, 40));
       end
       if (i % 2500 == 2499)
         $display(
-            "tb_exch:   %0d exchanges, %0d offsets, %0d failed", i + 1, obs_ofs.size(), failed
+            "tb_exch:   %0d exchanges, %0d + %0d offsets, %0d failed",
+            i + 1,
+            new_offsets(
+                0
+            ),
+            new_offsets(
+                1
+            ),
+            failed
         );
     end
     drain();
-    check(obs_ofs.size() - base_ofs > count / 20, $sformatf(
-          "random traffic gave %0d offsets", obs_ofs.size() - base_ofs));
-    check(delta(4) > 0 && delta(5) > 0 && delta(6) > 0,
+    check(new_offsets(0) > count / 20, $sformatf("random traffic gave %0d offsets", new_offsets(0)
+          ));
+    check(new_offsets(1) > count / 50, $sformatf(
+          "random traffic gave %0d candidate offsets", new_offsets(1)));
+    check(delta(K_DLY_OUT) > 0 && delta(K_OFS_OUT) > 0 && delta(K_RESEED) > 0,
           "random traffic exercised both gates and re-seeding");
+    check(delta(K_EVICT) > 0 && delta(K_EXPIRE) > 0 && delta(K_STALE_DRESP) > 0,
+          "random traffic exercised eviction, expiry and stale Delay_Resps");
+    check(delta(K_EVICT, 1) > 0 && delta(K_EXPIRE, 1) > 0,
+          "random traffic exercised the candidate table");
+    $display(
+        "tb_exch:   reference XCNT %0d filtered, %0d stale Delay_Resp, %0d evicted, %0d expired",
+        delta(K_FILT), delta(K_STALE_DRESP), delta(K_EVICT), delta(K_EXPIRE));
+    $display(
+        "tb_exch:   candidate CXCNT %0d filtered, %0d stale Delay_Resp, %0d evicted, %0d expired",
+        delta(K_FILT, 1), delta(K_STALE_DRESP, 1), delta(K_EVICT, 1), delta(K_EXPIRE, 1));
   endtask
 
   initial begin
@@ -1268,6 +2276,13 @@ module tb_exch;
     case_same_cycle();
     case_generation();
     case_change_sweep();
+    case_dreq_order();
+    case_dreq_same_cycle();
+    case_dreq_expiry();
+    case_pstep();
+    case_cand_pairing();
+    case_cand_restart();
+    case_table_timing();
     case_random(20000);
     drain();
     check(model_checks > 1000, $sformatf("model compared %0d active cycles", model_checks));
