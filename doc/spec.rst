@@ -980,49 +980,62 @@ to the servo, and the candidate channel on ``CAND_CTRL.port``, which
 qualifies a new reference for a switchover and whose offsets go only to the
 registers. Each channel takes the RX and TX records of its own port.
 
-=================  ===  =====  ============================================
-Signal             Dir  Width  Meaning
-=================  ===  =====  ============================================
-``s_rx_valid``     in   P      RX record of each port
-``s_rx_rec``       in   462P   ``MTO_RXR_*``
-``s_tx_valid``     in   P      TX record of each port
-``s_tx_rec``       in   138P   ``MTO_TXR_*``
-``cfg_*``          in          Active ``REF_PORT``, ``DOMAIN``,
-                               ``MASTER_ID``/``MASTER_PORT`` (80 bits),
-                               ``OWN_ID``, ``ASYM`` (P x 32), ``DLY_GATE``,
-                               ``OFS_GATE``, ``RESEED_CNT``, ``DLY_FILT``,
-                               ``cfg_gen``
-``cfg_cand_*``      in          Active ``CAND_CTRL``, ``CAND_MASTER_ID``
-                               and ``CAND_MASTER_PORT``
-``cfg_exch_timeout`` in  16     Active ``EXCH_TIMEOUT``
-``epoch``          in   1      Epoch pulse from the servo
-``reseed``         in   1      Pulse from the servo, re-seeds both gates of
-                               the reference channel
-``ofs_valid``      out  1      Pulse with an accepted offset
-``ofs``            out  64     Offset in 2^-16 ns, signed
-``sts_ofs``        out  64     Last accepted offset
-``sts_mpd``        out  32     ``mpd_f`` saturated to 0 to 2^32 - 1
-``sts_ofs_big``    out  1      Last Sync pair was beyond two seconds
-``sts_big_sec``    out  32     Seconds of the last big Sync pair, signed
-``sts_big_ns``     out  32     Nanoseconds of that pair, signed
-``cnt_inc``        out  10     Increment pulse of ``XCNT[k]`` on bit k
-``cand_ofs_valid`` out  1      Pulse with an accepted candidate offset
-``sts_cand_valid`` out  1      ``CAND_STS.valid``
-``sts_cand_ofs``   out  64     Last accepted candidate offset
-``sts_cand_mpd``   out  32     Candidate ``mpd_f``, saturated as ``sts_mpd``
-``sts_ref_valid``  out  1      The reference channel has an accepted offset
-                               since it last restarted
-``cand_cnt_inc``   out  10     Increment pulse of ``CXCNT[k]`` on bit k
-=================  ===  =====  ============================================
+======================  ===  =====  ==========================================
+Signal                  Dir  Width  Meaning
+======================  ===  =====  ==========================================
+``s_rx_valid``          in   P      RX record of each port
+``s_rx_rec``            in   510P   ``MTO_RXR_*``
+``s_tx_valid``          in   P      TX record of each port
+``s_tx_rec``            in   186P   ``MTO_TXR_*``
+``cfg_*``               in          Active ``REF_PORT``, ``DOMAIN``,
+                                    ``MASTER_ID``/``MASTER_PORT`` (80 bits),
+                                    ``OWN_ID``, ``ASYM`` (P x 32),
+                                    ``DLY_GATE``, ``OFS_GATE``,
+                                    ``RESEED_CNT``, ``DLY_FILT``, ``cfg_gen``
+``cfg_cand_en``         in   1      Active ``CAND_CTRL.enable``
+``cfg_cand_port``       in   3      Active ``CAND_CTRL.port``
+``cfg_cand_master_id``  in   80     Active ``CAND_MASTER_ID`` and
+                                    ``CAND_MASTER_PORT``
+``cfg_exch_timeout``    in   16     Active ``EXCH_TIMEOUT``
+``epoch``               in   1      Epoch pulse from the servo
+``reseed``              in   1      Pulse from the servo, re-seeds both gates
+                                    of the reference channel
+``ofs_valid``           out  1      Pulse with an accepted offset
+``ofs``                 out  64     Offset in 2^-16 ns, signed
+``sts_ofs``             out  64     Last accepted offset
+``sts_mpd``             out  32     ``mpd_f`` saturated to 0 to 2^32 - 1
+``sts_ofs_big``         out  1      Last Sync pair was beyond two seconds
+``sts_big_sec``         out  32     Seconds of the last big Sync pair, signed
+``sts_big_ns``          out  32     Nanoseconds of that pair, signed
+``cnt_inc``             out  10     Increment pulse of ``XCNT[k]`` on bit k
+``cand_ofs_valid``      out  1      Pulse with an accepted candidate offset
+``sts_cand_valid``      out  1      ``CAND_STS.valid``
+``sts_cand_ofs``        out  64     Last accepted candidate offset
+``sts_cand_mpd``        out  32     Candidate ``mpd_f``, saturated as
+                                    ``sts_mpd``
+``sts_ref_valid``       out  1      The reference channel has an accepted
+                                    offset since it last restarted
+``cand_cnt_inc``        out  10     Increment pulse of ``CXCNT[k]`` on bit k
+======================  ===  =====  ==========================================
 
 The rest of this section describes one channel. For the candidate channel
-read ``CAND_CTRL.port`` for ``REF_PORT`` and the candidate master identity
-for ``cfg_master_id``. The candidate channel is held cleared while
-``CAND_CTRL.enable`` is clear, and it restarts like the reference channel on
-a generation change and on a change of its port or of its enable. Its
-``reseed`` input is tied low. ``sts_cand_valid`` and ``sts_ref_valid`` clear
-when their channel restarts and set with its first accepted offset after
-that.
+read ``CAND_CTRL.port`` for ``REF_PORT`` and ``cfg_cand_master_id`` for
+``cfg_master_id``, so it takes the records and the ``ASYM`` of its own port
+and expects the requestingPortIdentity ``{OWN_ID_HI, OWN_ID_LO,
+CAND_CTRL.port + 1}``. The candidate channel uses the same domain, gate,
+filter and timeout settings as the reference channel, and its ``reseed``
+input is tied low. It restarts like the reference channel on a generation
+change, and also on a change of ``CAND_CTRL.port`` or ``CAND_CTRL.enable``.
+While the enable is clear the channel restarts in every cycle, so it drops
+every record, counts nothing and sends no offset. The first records judged
+after an enable are those presented in the first cycle in which
+``cfg_cand_en`` is set.
+
+``sts_ref_valid`` and ``sts_cand_valid`` clear in the cycle after their
+channel restarts and set together with its first ``ofs_valid`` (or
+``cand_ofs_valid``) after that. ``sts_cand_ofs`` and ``sts_cand_mpd`` keep
+their values across a restart and while the channel is disabled, as
+``sts_ofs`` and ``sts_mpd`` do.
 
 Records
 ^^^^^^^
@@ -1078,8 +1091,9 @@ Follow_Up      With a held Sync of the same sequenceId, it completes a Sync
                STALE_FUP is counted and the held Sync stays.
 TX Delay_Req   An entry of the same sequenceId is overwritten with t3 = its
                timestamp, its p3 and age 0. Otherwise the record takes a
-               free entry, or, when all four are valid, the entry written
-               longest ago, which is then lost and counted as DREQ_EVICT.
+               free entry, or, when all four are valid, the entry whose
+               last write (an overwrite included) is the oldest, which is
+               then lost and counted as DREQ_EVICT.
 Delay_Resp     With a valid entry of the same sequenceId, it completes a
                delay pair with that entry's t3 and p3, t4 =
                receiveTimestamp and c_r = its correctionField, and the
@@ -1094,9 +1108,21 @@ therefore come late and in any order, and a lost one costs only its entry.
 
 At every ``epoch`` pulse the age of each valid entry increments. With
 ``EXCH_TIMEOUT`` not zero, an entry whose age reaches ``EXCH_TIMEOUT`` is
-released and counted as DREQ_EXPIRE. Increments due in the same cycle are
-emitted one per cycle, within four cycles. A restart of the channel clears
-the table without counting.
+released and counted as DREQ_EXPIRE. Expiries of the same pulse are counted
+one per cycle, within four cycles. A restart of the channel clears the table
+without counting.
+
+An epoch pulse acts on the table together with the records presented in the
+same cycle, in this order:
+
+1. The Delay_Resp is matched and releases its entry, which does not age.
+2. Every other valid entry ages and may expire.
+3. The Delay_Req finds the entries released in steps 1 and 2 free, and its
+   entry starts at age 0.
+
+An entry therefore expires at the ``EXCH_TIMEOUT``-th epoch pulse after the
+cycle in which it was written, and a Delay_Resp presented with that pulse
+still matches it.
 
 A record that completes a pair is a completing record. Completing records
 must be at least 4 cycles apart, because the filter and the gates need that
@@ -1109,8 +1135,11 @@ Each pair gives one difference ``X = A - B - C + Q`` with ``A = t2, B = t1,
 C = c_s, Q = p2`` for a Sync pair (``X = ms``) and ``A = t4, B = t3, C = c_r,
 Q = -p3`` for a delay pair (``X = sm``). Q moves each local timestamp to
 where the TOD will be once the pending step has drained, so a latency
-re-trim or a switchover does not move the offsets. Timestamps are taken as ``{sec, ns, frac}`` with ``frac =
-0`` for a wire timestamp, and every field is unsigned. With exact integers:
+re-trim or a switchover does not move the offsets. Only the p2 of the Sync
+record and the p3 of the Delay_Req are used. The pending steps carried by
+Follow_Up and Delay_Resp records are ignored. Timestamps are taken as
+``{sec, ns, frac}`` with ``frac = 0`` for a wire timestamp, and every field
+is unsigned. With exact integers:
 
 * ``dsec = A.sec - B.sec``;
 * if ``dsec < -2`` or ``dsec > 2`` the pair is big;
@@ -1136,8 +1165,7 @@ dropped. With exact integers and ``k = DLY_FILT``:
   ``mpd_f = mpd``. Both results fit in 64 bits.
 
 A Sync pair that is not big gives an offset when ``mpd_f`` has been seeded
-since the last reset, generation change or reference change. Otherwise it is
-dropped. The offset and its error against the prediction are:
+since the channel last restarted (see Gates). Otherwise it is dropped. The offset and its error against the prediction are:
 
 * ``ofs = (ms - mpd_f - ASYM[REF_PORT]) mod 2^64``, read as signed 64 bits,
   with ``ASYM`` sign-extended;
@@ -1164,34 +1192,40 @@ pulses ``ofs_valid`` and counts OFFSETS.
 
 Reset, a generation change (``cfg_gen`` differs from its value in the previous
 cycle) and a reference change (``cfg_ref_port`` differs likewise) in cycle m
-clear the held Sync, the last sequenceId, the held Delay_Req, the latest
-``ms`` and the seeded state of ``mpd_f``, set both seed flags and clear both
-counts. Every record presented before cycle m is dropped, with its pending
-counter increments and outputs that are due after cycle m. Records presented
-in cycle m and later are judged against the new state. ``mpd_f`` and
-``ofs_pred`` keep their values, so ``sts_mpd`` and ``sts_ofs`` still show the
-last results. The ``reseed`` pulse in cycle m sets both seed flags and clears
+restart the channel. A restart clears the held Sync, the last sequenceId,
+the Delay_Req table, the latest ``ms`` and the seeded state of ``mpd_f``,
+sets both seed flags and clears both counts. Every record and epoch pulse
+presented before cycle m is dropped, with its pending counter increments and
+outputs that are due after cycle m. Records presented in cycle m and later
+are judged against the new state. ``mpd_f`` and ``ofs_pred`` keep their
+values, so ``sts_mpd`` and ``sts_ofs`` still show the last results. The ``reseed`` pulse in cycle m sets both seed flags and clears
 both counts for every decision made after cycle m. It leaves the pairing
 state and ``mpd_f`` in place.
 
 Timing
 ^^^^^^
 
-With the completing or counted record presented in cycle n, results appear as
-follows.
+With the completing or counted record presented in cycle n, or the epoch
+pulse in cycle n, results appear as follows. Both channels have the same
+timing.
 
-==========  ==============================================================
-Cycle       Result
-==========  ==============================================================
-n + 2       FILTERED (plus any backlog)
-n + 3       STALE_FUP, STALE_DRESP, GAP
-n + 9       ``sts_ofs_big``, ``sts_big_sec``, ``sts_big_ns``
-n + 13      DLY_OUTLIER and RESEED from the delay gate
-n + 14      ``mpd_f`` updated
-n + 15      ``sts_mpd``
-n + 15      ``ofs_valid``, ``ofs``, ``sts_ofs``, OFS_OUTLIER, OFFSETS and
-            RESEED from the offset gate
-==========  ==============================================================
+==============  ==========================================================
+Cycle           Result
+==============  ==========================================================
+n + 2           FILTERED (plus any backlog)
+n + 3           STALE_FUP, STALE_DRESP, GAP, DREQ_EVICT
+n + 3 to n + 6  DREQ_EXPIRE, one per entry that expires at the epoch pulse
+n + 9           ``sts_ofs_big``, ``sts_big_sec``, ``sts_big_ns``
+n + 13          DLY_OUTLIER and RESEED from the delay gate
+n + 14          ``mpd_f`` updated
+n + 15          ``sts_mpd``, ``sts_cand_mpd``
+n + 15          ``ofs_valid``, ``ofs``, ``sts_ofs``, ``sts_ref_valid`` set,
+                OFS_OUTLIER, OFFSETS and RESEED from the offset gate
+n + 15          ``cand_ofs_valid``, ``sts_cand_ofs``, ``sts_cand_valid`` set
+==============  ==========================================================
+
+After a restart in cycle m, ``sts_ref_valid`` or ``sts_cand_valid`` is low
+from cycle m + 1.
 
 The delay gate decides in cycle n + 12 and the offset gate in cycle n + 14,
 so a ``reseed`` pulse in cycle m applies to delay samples with n >= m - 11 and
