@@ -291,3 +291,6 @@ every value is legal. Access SH is a shadow-bank field: reads return the
 shadow value, and the active value takes effect at the commit. Access RW is
 an ordinary read-write field, and W1C a sticky status field that you clear by
 writing 1. The C header ``sw/mto_regs.h`` is generated from the same table.
+A reset value can depend on a parameter, as ``DGL_WIN`` does with 2^(N-6),
+and the header then gives it as a macro of the parameter
+(``MTO_DGL_WIN_WIN_RESET(n)``).

@@ -39,7 +39,8 @@ File                            Use
 ``dv/models/models.f``          Simulation model of the ASAP7
                                 ``fakeregfile_64x64`` macro
 ``syn/mto.sdc``                 Clocks, port budgets and crossing bounds
-``sw/mto_regs.h``               C offsets, masks and reset values
+``sw/mto_regs.h``               C offsets, masks and reset values, with the
+                                reset of ``DGL_WIN`` as a macro of N
 ==============================  ================================================
 
 Memories up to 4,096 bits are built from flops, and larger ones from
@@ -217,9 +218,10 @@ longer than the round trip to the master.
        slave-to-master delay, as a signed value.
      - ``RX_LAT[p]``, ``TX_LAT[p]``, ``ASYM[p]``
    * - 4
-     - Write the deglitch window for the chosen N. The reset value of 1024
-       suits N = 13 to 16 only.
-     - ``DGL_WIN`` = 2^(N-6)
+     - Check the deglitch window. It resets to 2^(N-6) for the built N
+       (see the table below), which is the window the closed-loop
+       testbench uses, so you write it only to change it.
+     - ``DGL_WIN``
    * - 5
      - Write the gains, limits and thresholds from the tables below.
      - ``FLL_GAIN`` to ``UNALIGN_THR``, ``DLY_FILT``
@@ -258,6 +260,14 @@ longer than the round trip to the master.
    * - 13
      - Check the reference from time to time.
      - ``SERVO_STS.ref_ok``, ``PORT_STS[p]``, ``FDET[p]``, ``XCNT``
+
+``DGL_WIN`` resets to these values in helper cycles:
+
+=====  ====  ====  ====  ====  ====  ====  ====
+N      10    11    12    13    14    15    16
+=====  ====  ====  ====  ====  ====  ====  ====
+Reset  16    32    64    128   256   512   1024
+=====  ====  ====  ====  ====  ====  ====  ====
 
 Instead of steps 9 and 10 you can set the TOD from a time source outside
 PTP. Write ``SNAP`` = 0x1, read ``SNAP_SEC_HI`` to ``SNAP_FRAC``, and step

@@ -444,7 +444,7 @@
 #define MTO_DGL_WIN 0x0BCu
 #define MTO_DGL_WIN_WIN_SHIFT 0
 #define MTO_DGL_WIN_WIN_MASK 0x0000FFFFu
-#define MTO_DGL_WIN_WIN_RESET 0x400u
+#define MTO_DGL_WIN_WIN_RESET(n) (1u << ((n) - 6u))
 
 #define MTO_TX_CTRL 0x0C0u
 #define MTO_TX_CTRL_ONE_STEP_EN_SHIFT 0

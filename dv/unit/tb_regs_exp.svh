@@ -119,7 +119,7 @@ task automatic exp_load();
   exp_add("RESEED_CNT", 'h0B0, 'h000, 'h000, 1, 0, "SH", "CNT", 7, 0, 64'h4, 1, 1, 64'hFF);
   exp_add("DLY_FILT", 'h0B4, 'h000, 'h000, 1, 0, "SH", "SHIFT", 3, 0, 64'h3, 1, 0, 64'h8);
   exp_add("EXCH_TIMEOUT", 'h0B8, 'h000, 'h000, 1, 0, "SH", "EPOCHS", 15, 0, 64'h0, 0, 0, 64'h0);
-  exp_add("DGL_WIN", 'h0BC, 'h000, 'h000, 1, 0, "SH", "WIN", 15, 0, 64'h400, 1, 1, 64'hFFF);
+  exp_add("DGL_WIN", 'h0BC, 'h000, 'h000, 1, 0, "SH", "WIN", 15, 0, (64'd1 << (DDMTD_LOG2N - 6)), 1, 1, 64'hFFF);
   exp_add("TX_CTRL", 'h0C0, 'h000, 'h000, 1, 0, "SH", "ONE_STEP_EN", 7, 0, 64'h0, 0, 0, 64'h0);
   exp_add("TX_CTRL", 'h0C0, 'h000, 'h000, 1, 0, "SH", "ONE_STEP_NOREC", 15, 8, 64'h0, 0, 0, 64'h0);
   exp_add("STEP_SEC_HI", 'h0C4, 'h000, 'h000, 1, 0, "SH", "SEC_HI", 15, 0, 64'h0, 0, 0, 64'h0);
