@@ -1585,18 +1585,50 @@ and the TOD must move by -s to follow it.
 Commit                                      ``pstep_add`` (2^-32 ns)
 ==========================================  =================================
 ``REF_PORT`` unchanged                      -s x 2^16
-``REF_PORT`` changed, qualified switchover  -(s + o_c - o_r) x 2^16
+``REF_PORT`` changed, qualified switchover  sat64(-(s + o_c - o_r) x 2^16)
 ``REF_PORT`` changed, not qualified         none (``pstep_valid`` stays low)
 ==========================================  =================================
 
-``pstep_valid`` is raised only when the amount is not zero. A switchover is
-qualified when, in cycle E, the old active ``CAND_CTRL.enable`` is set, the
-old active ``CAND_CTRL.port`` equals the new ``REF_PORT``, the candidate
-channel has an accepted offset since it last restarted (``CAND_STS.valid``),
-and the reference channel has one too. o_c and o_r are the last accepted
-offsets of the candidate channel and of the reference channel in cycle E
-(``CAND_OFS`` and ``OFFSET``). ``commit_handover`` is a pulse with
-``commit_applied`` for a qualified switchover.
+A switchover is qualified when, in cycle E, the old active
+``CAND_CTRL.enable`` is set, the old active ``CAND_CTRL.port`` equals the new
+``REF_PORT``, the candidate channel has an accepted offset since it last
+restarted (``sts_cand_valid``), and the reference channel has one too
+(``sts_ref_valid``). o_c and o_r are the last accepted offsets of the
+candidate channel and of the reference channel in cycle E (``sts_cand_ofs``
+and ``sts_ofs``). With ``REF_PORT`` unchanged, \|s\| is below 2^34, so the
+amount always fits in 64 bits.
+
+``commit_handover`` is a pulse in cycle E + 1, with ``commit_applied``, for
+every qualified switchover, even when its amount is zero. ``pstep_valid`` is
+a pulse in cycle E + 2, one cycle after ``commit_applied`` and
+``step_valid``, with ``pstep_add`` in the same cycle, and it is raised only
+when the amount is not zero. When the commit also carries ``COMMIT.step``,
+the TOD therefore sees ``step_valid`` first and the pending step one cycle
+later.
+
+The amount is pipelined as follows:
+
+==============  ===========================================================
+Cycle           Work
+==============  ===========================================================
+Every cycle,    Δrx, Δtx and Δa of the shadow ``REF_PORT`` against the next
+first stage     value of the active bank
+Every cycle,    -2s = 2Δa - Δtx + Δrx + d0, with d0 the low bit of
+second stage    Δtx - Δrx, so that -s is exact after one arithmetic shift
+E               Qualification and ``commit_handover`` from the flags. The
+                sum o_r - o_c - s in carry-save form and its low 33 bits,
+                with both offsets taken as zero when ``REF_PORT`` is
+                unchanged
+E + 1           High 33 bits, saturation and the zero test
+==============  ===========================================================
+
+The free-running stages hold the amount of cycle E because their inputs do
+not move in the two cycles before an apply. A shadow write and the commit
+request after it are two cycles apart, the request is accepted at least one
+cycle before its epoch, and two applies are at least two cycles apart. The
+bound checker asserts this. The 66-bit sum is split across cycles E and
+E + 1 because in one cycle, with the saturation behind it, it leaves too
+little of the 2.56 ns cycle for a path that starts in ``mto_exch``.
 
 Switchover
 ^^^^^^^^^^
@@ -1632,10 +1664,12 @@ Registers and commit
 
 ``mto_regs`` is the APB4 completer and holds the shadow and active banks, the
 commit control, the TOD snapshot, the saturating counters and the interrupt
-status. The register
-map is ``registers.csv``. The active bank leaves the unit as named ``cfg_*``
-signals with the widths of their fields. ``mto_regs`` also drives ``cfg_gen``
-(the low 8 bits of ``GEN``), ``step_valid`` and the step amount.
+status. The register map is ``registers.csv``. The active bank leaves the
+unit as named ``cfg_*`` signals with the widths of their fields, including
+``cfg_cand_en``, ``cfg_cand_port`` and ``cfg_cand_master_id`` (80 bits, as
+``cfg_master_id``). ``mto_regs`` also drives ``cfg_gen`` (the low 8 bits of
+``GEN``), ``step_valid`` and the step amount, and forms the pending step of
+each commit (``mto_regs_pstep``).
 
 ======================  ====  ==========  ======================================
 Signal                  Dir   Width       Meaning
@@ -1650,13 +1684,32 @@ Signal                  Dir   Width       Meaning
 ``step_sec``            out   48          Step seconds, signed
 ``step_ns``             out   30          Step nanoseconds
 ``step_frac``           out   16          Step fraction in 2^-16 ns
+``commit_handover``     out   1           Pulse with ``commit_applied`` for
+                                          a qualified switchover
+``pstep_valid``         out   1           Pending step, in cycle E + 2 of
+                                          the commit epoch E
+``pstep_add``           out   64          Pending step amount in 2^-32 ns,
+                                          signed
 ``tod_*``               in    48, 30, 32  Current TOD for ``SNAP``
 ``sts_*``               in    various     Status register sources
 ``sts_ffw_wait``        in    1           ``m_ffw_valid`` high and
                                           ``m_ffw_ready`` low, driven in
                                           ``mto_top``
+``sts_ofs``             in    64          Reference channel's last accepted
+                                          offset (also o_r)
+``sts_cand_valid``,     in    1           The candidate and the reference
+``sts_ref_valid``                         channel have an accepted offset
+``sts_cand_ofs``        in    64          Candidate channel's last accepted
+                                          offset (o_c)
+``sts_cand_mpd``        in    32          For ``CAND_MPD``
+``pstep_rem``           in    64          Pending step still to come, for
+                                          ``PSTEP_HI`` and ``PSTEP_LO``
+``sts_switchover``      in    1           Pulse from the servo, sets
+                                          ``IRQ_STATUS.switchover``
 ``cnt_inc_port``        in    16 x P      Per-port counter increments
-``cnt_inc_exch``        in    8           Exchange counter increments
+``cnt_inc_exch``        in    10          Exchange counter increments
+``cand_cnt_inc``        in    10          Candidate channel counter
+                                          increments
 ``rx_fifo_data``        in    123 x P     RX record FIFO head (``MTO_HREC_*``)
 ``rx_fifo_level``       in    7 x P       RX record FIFO level
 ``rx_fifo_pop``         out   P           Pop the RX record FIFO
@@ -1714,19 +1767,37 @@ e          The old active bank and generation are still seen
 e + 1      New active bank, ``cfg_gen`` and ``GEN`` incremented,
            ``commit_applied`` high for one cycle, ``pending`` clear and
            ``applied`` set. ``step_valid`` is high for this cycle when
-           ``COMMIT.step`` was set.
+           ``COMMIT.step`` was set, and ``commit_handover`` for a
+           qualified switchover.
+e + 2      ``pstep_valid`` and ``pstep_add`` when the commit has a pending
+           step (see Forming the pending step)
 =========  ==============================================================
 
 ``step_sec``, ``step_ns`` and ``step_frac`` hold the active ``STEP_*``
 values at all times, so you only sample them with ``step_valid``.
 
+Both banks reset to the reset column of the table. ``DGL_WIN`` resets to
+2^(N-6) of the built N, which is the window the closed-loop tests program,
+so every build works from reset:
+
+=====  ====  ====  ====  ====  ====  ====  ====
+N      10    11    12    13    14    15    16
+=====  ====  ====  ====  ====  ====  ====  ====
+Reset  16    32    64    128   256   512   1024
+=====  ====  ====  ====  ====  ====  ====  ====
+
 Status, snapshot and interrupt
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The status registers (``SERVO_STS`` to ``BIG_OFS_NS``, ``PORT_STS``,
-``FDET``) read the ``sts_*`` inputs as they are in the setup cycle. A
-``SNAP.capture`` write copies ``tod_sec``, ``tod_ns`` and ``tod_frac`` in its
-access cycle, which is the TOD before any step applied in that cycle.
+The status registers (``SERVO_STS`` to ``CAND_MPD``, ``PORT_STS``,
+``FDET``, ``PSTEP_HI`` and ``PSTEP_LO``) read their inputs as they are in the
+setup cycle. ``CAND_STS.valid`` is ``sts_cand_valid``. ``CAND_STS.count`` is
+kept in ``mto_regs_cnt``. It increments, saturating at 255, in every cycle in
+which ``cand_cnt_inc`` bit 7 (OFFSETS) is high, and clears in every other
+cycle in which ``sts_cand_valid`` is low, so it counts the accepted candidate
+offsets since the channel last restarted. A ``SNAP.capture`` write copies
+``tod_sec``, ``tod_ns`` and ``tod_frac`` in its access cycle, which is the
+TOD before any step applied in that cycle.
 
 The interrupt status is kept in ``mto_regs_irq``. Its sources are taken
 without a register stage from these signals:
@@ -1738,6 +1809,7 @@ Status bits                Source
 ``holdover_exit``          ``sts_servo_state`` == 3, each against its own
                            copy from the previous cycle. The copies reset
                            to zero, which is the reset state of the servo
+``switchover``             ``sts_switchover``
 ``commit_applied``         ``epoch`` with ``COMMIT_STS.pending`` set
 ``commit_refused``         A commit request with the registered range check
                            failing
@@ -1754,17 +1826,18 @@ Status bits                Source
 Each status register takes ``(status & ~clear) | set`` at every edge, where
 clear holds the written ones of a status write in its access phase. ``irq``
 is the OR of status and enable over both pairs of registers, registered once.
-The switchover source is tied low until that feature is added.
 
 Counters
 ^^^^^^^^
 
-Each counter increments by one for every cycle in which its ``cnt_inc_port``
-or ``cnt_inc_exch`` bit is high, and stays at 0xFFFFFFFF once there. Port p
-uses bits ``cnt_inc_port[16*p+k]`` for k = 0 to 12 (see the counter table in
-``interface.rst``). Slots 13 to 15 of every port have no counter, read as zero
-without an error, and ignore their increment bits, so you can read a port's
-block of 16 words in one sweep. They are read-only like the other counters.
+Each counter increments by one for every cycle in which its ``cnt_inc_port``,
+``cnt_inc_exch`` or ``cand_cnt_inc`` bit is high, and stays at 0xFFFFFFFF
+once there. Port p uses bits ``cnt_inc_port[16*p+k]`` for k = 0 to 12 (see
+the counter table in ``interface.rst``), ``XCNT[k]`` uses ``cnt_inc_exch[k]``
+and ``CXCNT[k]`` uses ``cand_cnt_inc[k]``, for k = 0 to 9. Slots 13 to 15 of
+every port have no counter, read as zero without an error, and ignore their
+increment bits, so you can read a port's block of 16 words in one sweep. They
+are read-only like the other counters.
 
 Record windows
 ^^^^^^^^^^^^^^
@@ -1791,3 +1864,10 @@ following from the repository root and commit the three files with it::
 
 Shadow registers must stay contiguous, one block of global registers and one
 block per port, because the generator lays the banks out by word.
+
+A reset value can be an expression of the parameters with ``+``, ``-``,
+``*``, ``^`` (power) and parentheses, such as ``2^(DDMTD_LOG2N-6)`` for
+``DGL_WIN``. The Verilog map evaluates it with the parameters of the
+instance, and the C header gives it as a macro of the parameter
+(``MTO_DGL_WIN_WIN_RESET(n)``, with n = N). The generator stops when the
+value does not fit the field or its range for a legal parameter value.

@@ -65,13 +65,20 @@ module mto_regs #(
     output wire [32*NUM_PORTS-1:0] cfg_rx_lat,
     output wire [32*NUM_PORTS-1:0] cfg_tx_lat,
     output wire [32*NUM_PORTS-1:0] cfg_asym,
+    output wire                    cfg_cand_en,
+    output wire [             2:0] cfg_cand_port,
+    output wire [            79:0] cfg_cand_master_id,
     output wire [  `MTO_GEN_W-1:0] cfg_gen,
     output wire                    commit_applied,
+    output wire                    commit_handover,
 
     output wire                    step_valid,
     output wire [  `MTO_SEC_W-1:0] step_sec,
     output wire [   `MTO_NS_W-1:0] step_ns,
     output wire [`MTO_TFRAC_W-1:0] step_frac,
+
+    output wire        pstep_valid,
+    output wire [63:0] pstep_add,
 
     input wire [`MTO_SEC_W-1:0] tod_sec,
     input wire [ `MTO_NS_W-1:0] tod_ns,
@@ -96,9 +103,16 @@ module mto_regs #(
     input wire [            NUM_PORTS-1:0] sts_in_range,
     input wire [            NUM_PORTS-1:0] sts_stopped,
     input wire [`MTO_FDET_W*NUM_PORTS-1:0] sts_fdet,
+    input wire                             sts_cand_valid,
+    input wire [                     63:0] sts_cand_ofs,
+    input wire [                     31:0] sts_cand_mpd,
+    input wire                             sts_ref_valid,
+    input wire [                     63:0] pstep_rem,
+    input wire                             sts_switchover,
 
     input wire [16*NUM_PORTS-1:0] cnt_inc_port,
-    input wire [             7:0] cnt_inc_exch,
+    input wire [             9:0] cnt_inc_exch,
+    input wire [             9:0] cand_cnt_inc,
 
     input  wire [`MTO_HREC_W*NUM_PORTS-1:0] rx_fifo_data,
     input  wire [          7*NUM_PORTS-1:0] rx_fifo_level,
@@ -139,6 +153,8 @@ module mto_regs #(
   localparam [11:0] CNT_END = `MTO_RM_CNT + `MTO_RM_CNT_PSTRIDE * PORTS;
   localparam [11:0] XCNT_BASE = `MTO_RM_XCNT;
   localparam [11:0] XCNT_END = `MTO_RM_XCNT + `MTO_RM_XCNT_KSTRIDE * `MTO_RM_XCNT_KCOUNT;
+  localparam [11:0] CXCNT_BASE = `MTO_RM_CXCNT;
+  localparam [11:0] CXCNT_END = `MTO_RM_CXCNT + `MTO_RM_CXCNT_KSTRIDE * `MTO_RM_CXCNT_KCOUNT;
   localparam [11:0] REC_BASE = `MTO_RM_RXREC;
   localparam [11:0] REC_END = `MTO_RM_RXREC + `MTO_RM_RXREC_PSTRIDE * PORTS;
 
@@ -307,8 +323,30 @@ module mto_regs #(
   );
 
   // Copy the shadow banks at the epoch
-  assign act_next = apply ? sh_reg : act_reg;
+  assign act_next  = apply ? sh_reg : act_reg;
   assign pact_next = apply ? psh_reg : pact_reg;
+
+  // Pending step and handover of the commit
+  mto_regs_pstep #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_pstep (
+      .clk            (clk),
+      .rst            (rst),
+      .apply          (apply),
+      .ref_port_new   (sh_reg[`MTO_RM_SH_REF_PORT_PORT]),
+      .port_shadow    (psh_reg),
+      .port_next      (pact_next),
+      .ref_port_old   (act_reg[`MTO_RM_SH_REF_PORT_PORT]),
+      .cand_en_old    (act_reg[`MTO_RM_SH_CAND_CTRL_ENABLE]),
+      .cand_port_old  (act_reg[`MTO_RM_SH_CAND_CTRL_PORT]),
+      .sts_ofs        (sts_ofs),
+      .sts_cand_ofs   (sts_cand_ofs),
+      .sts_cand_valid (sts_cand_valid),
+      .sts_ref_valid  (sts_ref_valid),
+      .commit_handover(commit_handover),
+      .pstep_valid    (pstep_valid),
+      .pstep_add      (pstep_add)
+  );
 
   // Commit status
   assign pending_next = commit_go ? !range_bad : (pending_reg && !epoch);
@@ -430,6 +468,13 @@ module mto_regs #(
   assign cfg_per_start_ns = act_reg[`MTO_RM_SH_PER_START_NS_NS];
   assign cfg_per_period = act_reg[`MTO_RM_SH_PER_PERIOD_NS];
   assign cfg_per_width = act_reg[`MTO_RM_SH_PER_WIDTH_CYCLES];
+  assign cfg_cand_en = act_reg[`MTO_RM_SH_CAND_CTRL_ENABLE];
+  assign cfg_cand_port = act_reg[`MTO_RM_SH_CAND_CTRL_PORT];
+  assign cfg_cand_master_id = {
+    act_reg[`MTO_RM_SH_CAND_MASTER_ID_HI_CLOCK_ID_HI],
+    act_reg[`MTO_RM_SH_CAND_MASTER_ID_LO_CLOCK_ID_LO],
+    act_reg[`MTO_RM_SH_CAND_MASTER_PORT_PORT_NUMBER]
+  };
   assign cfg_gen = gen_reg[`MTO_GEN_W-1:0];
   assign commit_applied = commit_applied_reg;
 
@@ -508,8 +553,10 @@ module mto_regs #(
   wire [ 2:0] rec_port;
   wire [ 3:0] rec_slot;
   wire        cnt_exch;
+  wire        cnt_cand;
   wire [ 3:0] cnt_index;
   wire [31:0] cnt_word;
+  wire [ 7:0] cand_count;
 
   assign addr       = s_apb_paddr;
   assign aligned    = addr[1:0] == 2'b00;
@@ -525,6 +572,7 @@ module mto_regs #(
   assign rec_port   = addr[8:6];
   assign rec_slot   = addr[5:2];
   assign cnt_exch   = addr >= XCNT_BASE;
+  assign cnt_cand   = addr >= CXCNT_BASE;
   assign cnt_index  = cnt_exch ? xcnt_index : addr[5:2];
 
   mto_regs_cnt #(
@@ -534,10 +582,14 @@ module mto_regs #(
       .rst         (rst),
       .cnt_inc_port(cnt_inc_port),
       .cnt_inc_exch(cnt_inc_exch),
+      .cand_cnt_inc(cand_cnt_inc),
+      .cand_valid  (sts_cand_valid),
       .rd_exch     (cnt_exch),
+      .rd_cand     (cnt_cand),
       .rd_port     (cnt_port),
       .rd_index    (cnt_index),
-      .rd_data     (cnt_word)
+      .rd_data     (cnt_word),
+      .cand_count  (cand_count)
   );
 
   // Host record word w of a FIFO head entry
@@ -727,6 +779,31 @@ module mto_regs #(
         hit         = 1'b1;
         prdata_next = sts_big_ns;
       end
+      `MTO_RM_CAND_STS: begin
+        hit                                 = 1'b1;
+        prdata_next[`MTO_RM_CAND_STS_VALID] = sts_cand_valid;
+        prdata_next[`MTO_RM_CAND_STS_COUNT] = cand_count;
+      end
+      `MTO_RM_CAND_OFS_HI: begin
+        hit         = 1'b1;
+        prdata_next = sts_cand_ofs[63:32];
+      end
+      `MTO_RM_CAND_OFS_LO: begin
+        hit         = 1'b1;
+        prdata_next = sts_cand_ofs[31:0];
+      end
+      `MTO_RM_CAND_MPD: begin
+        hit         = 1'b1;
+        prdata_next = sts_cand_mpd;
+      end
+      `MTO_RM_PSTEP_HI: begin
+        hit         = 1'b1;
+        prdata_next = pstep_rem[63:32];
+      end
+      `MTO_RM_PSTEP_LO: begin
+        hit         = 1'b1;
+        prdata_next = pstep_rem[31:0];
+      end
       default: begin
       end
     endcase
@@ -764,7 +841,8 @@ module mto_regs #(
     end
 
     // Counters
-    if ((addr >= CNT_BASE && addr < CNT_END || addr >= XCNT_BASE && addr < XCNT_END) && aligned) begin
+    if ((addr >= CNT_BASE && addr < CNT_END || addr >= XCNT_BASE && addr < XCNT_END ||
+         addr >= CXCNT_BASE && addr < CXCNT_END) && aligned) begin
       hit         = 1'b1;
       prdata_next = cnt_word;
     end
@@ -868,6 +946,7 @@ module mto_regs #(
       .sts_locked       (sts_locked),
       .sts_aligned      (sts_aligned),
       .sts_ffw_wait     (sts_ffw_wait),
+      .sts_switchover   (sts_switchover),
       .ref_in_range     (ref_in_range),
       .commit_applied   (apply),
       .commit_refused   (commit_refused),

@@ -42,6 +42,7 @@ module mto_regs_check #(
   localparam [11:0] ADDR_PER_START_NS = `MTO_RM_PER_START_NS;
   localparam [11:0] ADDR_PER_PERIOD = `MTO_RM_PER_PERIOD;
   localparam [11:0] ADDR_PER_WIDTH = `MTO_RM_PER_WIDTH;
+  localparam [11:0] ADDR_CAND_CTRL = `MTO_RM_CAND_CTRL;
 
   integer i;
   genvar g;
@@ -73,6 +74,7 @@ module mto_regs_check #(
   wire         per_start_ns_bad;
   wire         per_period_bad;
   wire         per_width_bad;
+  wire         cand_port_bad;
 
   assign ref_port_bad     = `MTO_RM_REF_PORT_PORT_BAD(shadow[`MTO_RM_SH_REF_PORT_PORT]);
   assign fll_gain_bad     = `MTO_RM_FLL_GAIN_SHIFT_BAD(shadow[`MTO_RM_SH_FLL_GAIN_SHIFT]);
@@ -93,6 +95,7 @@ module mto_regs_check #(
   assign per_start_ns_bad = `MTO_RM_PER_START_NS_NS_BAD(shadow[`MTO_RM_SH_PER_START_NS_NS]);
   assign per_period_bad   = `MTO_RM_PER_PERIOD_NS_BAD(shadow[`MTO_RM_SH_PER_PERIOD_NS]);
   assign per_width_bad    = `MTO_RM_PER_WIDTH_CYCLES_BAD(shadow[`MTO_RM_SH_PER_WIDTH_CYCLES]);
+  assign cand_port_bad    = `MTO_RM_CAND_CTRL_PORT_BAD(shadow[`MTO_RM_SH_CAND_CTRL_PORT]);
 
   // Report the lowest failing word offset, so test from the top down
   always @* begin
@@ -101,6 +104,7 @@ module mto_regs_check #(
       if (tx_lat_bad[i]) code_next = ADDR_TX_LAT[9:2] + PSH_STEP[9:2] * i[7:0];
       if (rx_lat_bad[i]) code_next = ADDR_RX_LAT[9:2] + PSH_STEP[9:2] * i[7:0];
     end
+    if (cand_port_bad) code_next = ADDR_CAND_CTRL[9:2];
     if (per_width_bad) code_next = ADDR_PER_WIDTH[9:2];
     if (per_period_bad) code_next = ADDR_PER_PERIOD[9:2];
     if (per_start_ns_bad) code_next = ADDR_PER_START_NS[9:2];
@@ -125,7 +129,7 @@ module mto_regs_check #(
         freq_kp_bad || freq_ki_bad || time_kp_bad || time_ki_bad || align_gain_bad ||
         ffw_dmax_bad || slew_max_bad || align_max_bad || lock_cnt_bad || reseed_cnt_bad ||
         dly_filt_bad || dgl_win_bad || step_ns_bad || pps_width_bad || per_start_ns_bad ||
-        per_period_bad || per_width_bad;
+        per_period_bad || per_width_bad || cand_port_bad;
   end
 
   generate

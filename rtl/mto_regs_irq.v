@@ -13,10 +13,11 @@ module mto_regs_irq #(
     input wire                    sts_locked,
     input wire                    sts_aligned,
     input wire                    sts_ffw_wait,
+    input wire                    sts_switchover,
     input wire                    ref_in_range,
     input wire                    commit_applied,
     input wire                    commit_refused,
-    input wire [             7:0] cnt_inc_exch,
+    input wire [             9:0] cnt_inc_exch,
     input wire [16*NUM_PORTS-1:0] cnt_inc_port,
     input wire [ 7*NUM_PORTS-1:0] rx_fifo_level,
     input wire [ 7*NUM_PORTS-1:0] tx_fifo_level,
@@ -113,6 +114,7 @@ module mto_regs_irq #(
     raw_set[`MTO_RM_IRQ_STATUS_UNALIGN]            = !sts_aligned && aligned_reg;
     raw_set[`MTO_RM_IRQ_STATUS_HOLDOVER]           = holdover && !holdover_reg;
     raw_set[`MTO_RM_IRQ_STATUS_HOLDOVER_EXIT]      = !holdover && holdover_reg;
+    raw_set[`MTO_RM_IRQ_STATUS_SWITCHOVER]         = sts_switchover;
     raw_set[`MTO_RM_IRQ_STATUS_COMMIT_APPLIED]     = commit_applied;
     raw_set[`MTO_RM_IRQ_STATUS_COMMIT_REFUSED]     = commit_refused;
     raw_set[`MTO_RM_IRQ_STATUS_STALE_FUP]          = cnt_inc_exch[XCNT_STALE_FUP];
@@ -122,9 +124,6 @@ module mto_regs_irq #(
     raw_set[`MTO_RM_IRQ_STATUS_OFS_OUTLIER]        = cnt_inc_exch[XCNT_OFS_OUTLIER];
     raw_set[`MTO_RM_IRQ_STATUS_FFW_WAIT]           = epoch && sts_ffw_wait;
     raw_set[`MTO_RM_IRQ_STATUS_REF_RANGE]          = !ref_in_range;
-
-    // Switchover is a later feature, so its source is tied low
-    raw_set[`MTO_RM_IRQ_STATUS_SWITCHOVER]         = 1'b0;
 
     fifo_raw_set                                   = 32'd0;
     fifo_raw_set[`MTO_RM_IRQ_FIFO_RAW_RX_NONEMPTY] = rx_nonempty;

@@ -17,8 +17,14 @@ module mto_regs_chk #(
     input logic                   pending,
     input logic                   commit_applied,
     input logic                   step_valid,
+    input logic                   pstep_valid,
+    input logic [           63:0] pstep_add,
+    input logic                   commit_handover,
     input logic [            7:0] cfg_gen,
+    input logic [            2:0] cfg_ref_port,
+    input logic [      ACT_W-1:0] shadow,
     input logic [      ACT_W-1:0] active,
+    input logic [      ACT_W-1:0] active_next,
     input logic [  NUM_PORTS-1:0] rx_fifo_pop,
     input logic [  NUM_PORTS-1:0] tx_fifo_pop,
     input logic [7*NUM_PORTS-1:0] rx_fifo_level,
@@ -83,6 +89,36 @@ module mto_regs_chk #(
   a_step_with_commit :
   assert property (@(posedge clk) disable iff (rst) step_valid |-> commit_applied);
 
+  // Pending step, formed ahead from banks that must not move in the two
+  // cycles before the apply
+  logic [ACT_W-1:0] shadow_q;
+  logic [ACT_W-1:0] shadow_qq;
+  logic [ACT_W-1:0] active_next_q;
+  logic [ACT_W-1:0] active_next_qq;
+
+  always_ff @(posedge clk) begin
+    shadow_q       <= shadow;
+    shadow_qq      <= shadow_q;
+    active_next_q  <= active_next;
+    active_next_qq <= active_next_q;
+  end
+
+  a_pstep_banks_settled :
+  assert property (@(posedge clk) disable iff (rst) epoch && pending |->
+      shadow == shadow_qq && active == active_next_qq);
+
+  a_pstep_after_commit :
+  assert property (@(posedge clk) disable iff (rst) pstep_valid |-> $past(commit_applied));
+
+  a_pstep_not_zero :
+  assert property (@(posedge clk) disable iff (rst) pstep_valid |-> pstep_add != 64'd0);
+
+  a_handover_with_commit :
+  assert property (@(posedge clk) disable iff (rst) commit_handover |-> commit_applied);
+
+  a_handover_new_reference :
+  assert property (@(posedge clk) disable iff (rst) commit_handover |-> $changed(cfg_ref_port));
+
   // Keep last-cycle copies for the interrupt properties
   logic        rst_q;
   logic        irq_any_q;
@@ -127,10 +163,7 @@ module mto_regs_chk #(
   assert property (@(posedge clk) disable iff (rst)
       (|{irq_clear, irq_fifo_clear}) |-> psel && penable && pwrite);
 
-  // Reserved and absent-port bits
-  a_switchover_never_set :
-  assert property (@(posedge clk) disable iff (rst) !irq_status[`MTO_RM_IRQ_STATUS_SWITCHOVER]);
-
+  // Undefined and absent-port bits
   a_irq_bits_defined :
   assert property (@(posedge clk) disable iff (rst) irq_status[31:16] == 0 && irq_enable[31:16] == 0
                    && irq_raw[31:16] == 0);
@@ -155,8 +188,14 @@ bind mto_regs mto_regs_chk #(
     .pending        (pending_reg),
     .commit_applied (commit_applied),
     .step_valid     (step_valid),
+    .pstep_valid    (pstep_valid),
+    .pstep_add      (pstep_add),
+    .commit_handover(commit_handover),
     .cfg_gen        (cfg_gen),
+    .cfg_ref_port   (cfg_ref_port),
+    .shadow         ({psh_reg, sh_reg}),
     .active         ({pact_reg, act_reg}),
+    .active_next    ({pact_next, act_next}),
     .rx_fifo_pop    (rx_fifo_pop),
     .tx_fifo_pop    (tx_fifo_pop),
     .rx_fifo_level  (rx_fifo_level),

@@ -9,7 +9,9 @@ module tb_regs;
   parameter int TS_FIFO_DEPTH = 16;
   localparam int P = NUM_PORTS;
   localparam int PORT_COUNTERS = 13;
-  localparam int EXCH_COUNTERS = 8;
+  localparam int EXCH_COUNTERS = 10;
+  localparam int CAND_COUNTERS = 10;
+  localparam int CXCNT_OFFSETS = 7;
   localparam int WATCHDOG = 2000000;
 
   //--------------------------------------------------------------------------
@@ -77,12 +79,18 @@ module tb_regs;
   wire  [         32*P-1:0] cfg_rx_lat;
   wire  [         32*P-1:0] cfg_tx_lat;
   wire  [         32*P-1:0] cfg_asym;
+  wire                      cfg_cand_en;
+  wire  [              2:0] cfg_cand_port;
+  wire  [             79:0] cfg_cand_master_id;
   wire  [   `MTO_GEN_W-1:0] cfg_gen;
   wire                      commit_applied;
+  wire                      commit_handover;
   wire                      step_valid;
   wire  [   `MTO_SEC_W-1:0] step_sec;
   wire  [    `MTO_NS_W-1:0] step_ns;
   wire  [ `MTO_TFRAC_W-1:0] step_frac;
+  wire                      pstep_valid;
+  wire  [             63:0] pstep_add;
 
   logic [   `MTO_SEC_W-1:0] tod_sec;
   logic [    `MTO_NS_W-1:0] tod_ns;
@@ -106,8 +114,15 @@ module tb_regs;
   logic [            P-1:0] sts_in_range;
   logic [            P-1:0] sts_stopped;
   logic [`MTO_FDET_W*P-1:0] sts_fdet;
+  logic                     sts_cand_valid;
+  logic [             63:0] sts_cand_ofs;
+  logic [             31:0] sts_cand_mpd;
+  logic                     sts_ref_valid;
+  logic [             63:0] pstep_rem;
+  logic                     sts_switchover;
   logic [         16*P-1:0] cnt_inc_port;
-  logic [              7:0] cnt_inc_exch;
+  logic [              9:0] cnt_inc_exch;
+  logic [              9:0] cand_cnt_inc;
   logic [`MTO_HREC_W*P-1:0] rx_fifo_data;
   logic [          7*P-1:0] rx_fifo_level;
   wire  [            P-1:0] rx_fifo_pop;
@@ -175,12 +190,18 @@ module tb_regs;
       .cfg_rx_lat        (cfg_rx_lat),
       .cfg_tx_lat        (cfg_tx_lat),
       .cfg_asym          (cfg_asym),
+      .cfg_cand_en       (cfg_cand_en),
+      .cfg_cand_port     (cfg_cand_port),
+      .cfg_cand_master_id(cfg_cand_master_id),
       .cfg_gen           (cfg_gen),
       .commit_applied    (commit_applied),
+      .commit_handover   (commit_handover),
       .step_valid        (step_valid),
       .step_sec          (step_sec),
       .step_ns           (step_ns),
       .step_frac         (step_frac),
+      .pstep_valid       (pstep_valid),
+      .pstep_add         (pstep_add),
       .tod_sec           (tod_sec),
       .tod_ns            (tod_ns),
       .tod_frac          (tod_frac),
@@ -203,8 +224,15 @@ module tb_regs;
       .sts_in_range      (sts_in_range),
       .sts_stopped       (sts_stopped),
       .sts_fdet          (sts_fdet),
+      .sts_cand_valid    (sts_cand_valid),
+      .sts_cand_ofs      (sts_cand_ofs),
+      .sts_cand_mpd      (sts_cand_mpd),
+      .sts_ref_valid     (sts_ref_valid),
+      .pstep_rem         (pstep_rem),
+      .sts_switchover    (sts_switchover),
       .cnt_inc_port      (cnt_inc_port),
       .cnt_inc_exch      (cnt_inc_exch),
+      .cand_cnt_inc      (cand_cnt_inc),
       .rx_fifo_data      (rx_fifo_data),
       .rx_fifo_level     (rx_fifo_level),
       .rx_fifo_pop       (rx_fifo_pop),
@@ -361,8 +389,15 @@ module tb_regs;
     bit [15:0] frac;
   } rec_t;
 
-  bit              [ 31:0] m_sh            [int];
-  bit              [ 31:0] m_act           [int];
+  // Pending step of the commit applied in cycle E, due in E + 1 and E + 2
+  typedef struct {
+    bit        handover;
+    bit        valid;
+    bit [63:0] add;
+  } pstep_t;
+
+  bit              [ 31:0] m_sh             [int];
+  bit              [ 31:0] m_act            [int];
   bit                      m_pending;
   bit                      m_step;
   bit                      m_refused;
@@ -374,16 +409,18 @@ module tb_regs;
   bit              [ 47:0] m_snap_sec;
   bit              [ 29:0] m_snap_ns;
   bit              [ 31:0] m_snap_frac;
-  longint unsigned         m_cnt           [            P] [16];
-  longint unsigned         m_xcnt          [EXCH_COUNTERS];
-  rec_t                    rxq             [            P] [ $];
-  rec_t                    txq             [            P] [ $];
+  longint unsigned         m_cnt            [            P] [16];
+  longint unsigned         m_xcnt           [EXCH_COUNTERS];
+  longint unsigned         m_cxcnt          [CAND_COUNTERS];
+  int                      m_cand_count;
+  rec_t                    rxq              [            P] [ $];
+  rec_t                    txq              [            P] [ $];
 
   // FIFO heads as the device sees them in the current cycle
-  rec_t                    rx_head_seen    [            P];
-  rec_t                    tx_head_seen    [            P];
-  int                      rx_level_seen   [            P];
-  int                      tx_level_seen   [            P];
+  rec_t                    rx_head_seen     [            P];
+  rec_t                    tx_head_seen     [            P];
+  int                      rx_level_seen    [            P];
+  int                      tx_level_seen    [            P];
 
   // Setup-phase expectations for the following access phase
   bit              [ 31:0] exp_rdata;
@@ -391,7 +428,7 @@ module tb_regs;
   bit              [P-1:0] exp_tx_pop;
 
   // Expected active outputs, rebuilt whenever the active bank changes
-  logic            [255:0] exp_cfg         [string];
+  logic            [255:0] exp_cfg          [string];
 
   int                      cycle;
   int                      model_errors;
@@ -399,6 +436,12 @@ module tb_regs;
   int                      commits_refused;
   int                      pops_seen;
   int                      steps_seen;
+  pstep_t                  m_pstep_now;
+  pstep_t                  m_pstep_next;
+  bit                      m_handover_pulse;
+  int                      psteps_seen;
+  int                      handovers_seen;
+
 
   // Interrupt model
   bit              [ 31:0] m_irq_status;
@@ -427,10 +470,63 @@ module tb_regs;
   int                      pulse_port;
   int                      pulse_index;
   bit                      pulse_phase;
+  int                      cand_pulse_left;
+  bit                      cand_pulse_phase;
 
   function automatic longint act_field(string r, string f, int p = 0);
     int fi = find_field(r, f);
     return get_field(m_act[fields[fi].offset+fields[fi].pstride*p], fi);
+  endfunction
+
+  function automatic longint sh_field(string r, string f, int p = 0);
+    int fi = find_field(r, f);
+    return get_field(m_sh[fields[fi].offset+fields[fi].pstride*p], fi);
+  endfunction
+
+  // Floor of x / 2, from the truncating divide
+  function automatic logic signed [127:0] floor_half(logic signed [127:0] x);
+    if (x >= 0) return x / 2;
+    return -((-x + 1) / 2);
+  endfunction
+
+  function automatic logic signed [127:0] sat64(logic signed [127:0] x);
+    logic signed [127:0] top = (128'sd1 <<< 63) - 1;
+    logic signed [127:0] bottom = -(128'sd1 <<< 63);
+    if (x > top) return top;
+    if (x < bottom) return bottom;
+    return x;
+  endfunction
+
+  // Pending step of a commit applied now, from the old active and the shadow
+  // bank of the model and the exchange inputs of the apply cycle
+  function automatic pstep_t pstep_expect(logic [63:0] ofs_ref, logic [63:0] ofs_cand,
+                                          bit cand_valid, bit ref_valid);
+    pstep_t              e;
+    int                  r_old = int'(act_field("REF_PORT", "PORT"));
+    int                  r = int'(sh_field("REF_PORT", "PORT"));
+    logic signed [127:0] d_rx;
+    logic signed [127:0] d_tx;
+    logic signed [127:0] d_asym;
+    logic signed [127:0] o_r;
+    logic signed [127:0] o_c;
+    logic signed [127:0] s;
+    logic signed [127:0] amount;
+    d_rx = sh_field("RX_LAT", "LAT", r) - act_field("RX_LAT", "LAT", r);
+    d_tx = sh_field("TX_LAT", "LAT", r) - act_field("TX_LAT", "LAT", r);
+    d_asym = longint'($signed(32'(sh_field("ASYM", "ASYM", r)))) -
+        longint'($signed(32'(act_field("ASYM", "ASYM", r))));
+    o_r = $signed(ofs_ref);
+    o_c = $signed(ofs_cand);
+    s = floor_half(d_tx - d_rx) - d_asym;
+    e.handover = r != r_old && act_field("CAND_CTRL", "ENABLE") == 1 &&
+        act_field("CAND_CTRL", "PORT") == r && cand_valid && ref_valid;
+    if (r == r_old) amount = -s * 65536;
+    else if (e.handover) amount = -(s + o_c - o_r) * 65536;
+    else amount = 0;
+    amount  = sat64(amount);
+    e.valid = amount != 0;
+    e.add   = 64'(amount);
+    return e;
   endfunction
 
   function automatic void build_exp_cfg();
@@ -516,7 +612,15 @@ module tb_regs;
     end
     exp_cfg["rx_lat"] = rx;
     exp_cfg["tx_lat"] = tx;
-    exp_cfg["asym"]   = asym;
+    exp_cfg["asym"] = asym;
+    exp_cfg["cand_en"] = 256'(act_field("CAND_CTRL", "ENABLE"));
+    exp_cfg["cand_port"] = 256'(act_field("CAND_CTRL", "PORT"));
+    exp_cfg["cand_master_id"] = {
+      176'd0,
+      act_field("CAND_MASTER_ID_HI", "CLOCK_ID_HI") [31:0],
+      act_field("CAND_MASTER_ID_LO", "CLOCK_ID_LO") [31:0],
+      act_field("CAND_MASTER_PORT", "PORT_NUMBER") [15:0]
+    };
   endfunction
 
   function automatic void model_error(string what);
@@ -574,11 +678,21 @@ module tb_regs;
     check_out("rx_lat", 256'(cfg_rx_lat));
     check_out("tx_lat", 256'(cfg_tx_lat));
     check_out("asym", 256'(cfg_asym));
+    check_out("cand_en", 256'(cfg_cand_en));
+    check_out("cand_port", 256'(cfg_cand_port));
+    check_out("cand_master_id", 256'(cfg_cand_master_id));
     if (cfg_gen !== m_gen[7:0])
       model_error($sformatf("cfg_gen = %0d, expected %0d", cfg_gen, m_gen[7:0]));
     if (commit_applied !== m_applied_pulse)
       model_error($sformatf("commit_applied = %b", commit_applied));
     if (step_valid !== m_step_pulse) model_error($sformatf("step_valid = %b", step_valid));
+    if (commit_handover !== m_handover_pulse)
+      model_error($sformatf("commit_handover = %b, expected %b", commit_handover, m_handover_pulse
+                  ));
+    if (pstep_valid !== m_pstep_now.valid)
+      model_error($sformatf("pstep_valid = %b, expected %b", pstep_valid, m_pstep_now.valid));
+    if (pstep_valid && pstep_add !== m_pstep_now.add)
+      model_error($sformatf("pstep_add = %h, expected %h", pstep_add, m_pstep_now.add));
     if (step_valid) begin
       check_out("step_sec", 256'(step_sec));
       check_out("step_ns", 256'(step_ns));
@@ -668,6 +782,15 @@ module tb_regs;
       "RESIDUE": w = sts_residue;
       "BIG_OFS_SEC": w = sts_big_sec;
       "BIG_OFS_NS": w = sts_big_ns;
+      "CAND_STS": begin
+        w = put(w, "CAND_STS", "VALID", sts_cand_valid);
+        w = put(w, "CAND_STS", "COUNT", m_cand_count);
+      end
+      "CAND_OFS_HI": w = sts_cand_ofs[63:32];
+      "CAND_OFS_LO": w = sts_cand_ofs[31:0];
+      "CAND_MPD": w = sts_cand_mpd;
+      "PSTEP_HI": w = pstep_rem[63:32];
+      "PSTEP_LO": w = pstep_rem[31:0];
       "PORT_STS": begin
         w = put(w, "PORT_STS", "LINK", sts_link[r.port]);
         w = put(w, "PORT_STS", "PHASE_OK", sts_ph_ok[r.port]);
@@ -677,6 +800,7 @@ module tb_regs;
       "FDET": w = sts_fdet[32*r.port+:32];
       "CNT": w = r.index < PORT_COUNTERS ? 32'(m_cnt[r.port][r.index]) : 32'd0;
       "XCNT": w = 32'(m_xcnt[r.index]);
+      "CXCNT": w = 32'(m_cxcnt[r.index]);
       "RXREC":
       w = rx_level_seen[r.port] != 0 ? record_word(rx_head_seen[r.port], r.index, 1'b1) : 32'd0;
       "TXREC":
@@ -732,6 +856,7 @@ module tb_regs;
     m_irq_raw = put(m_irq_raw, "IRQ_STATUS", "UNALIGN", !sts_aligned && m_prev_aligned);
     m_irq_raw = put(m_irq_raw, "IRQ_STATUS", "HOLDOVER", holdover && !m_prev_holdover);
     m_irq_raw = put(m_irq_raw, "IRQ_STATUS", "HOLDOVER_EXIT", !holdover && m_prev_holdover);
+    m_irq_raw = put(m_irq_raw, "IRQ_STATUS", "SWITCHOVER", sts_switchover);
     m_irq_raw = put(m_irq_raw, "IRQ_STATUS", "COMMIT_APPLIED", epoch && m_pending);
     m_irq_raw = put(m_irq_raw, "IRQ_STATUS", "STALE_FUP", cnt_inc_exch[1]);
     m_irq_raw = put(m_irq_raw, "IRQ_STATUS", "STALE_DRESP", cnt_inc_exch[2]);
@@ -788,6 +913,11 @@ module tb_regs;
       for (int k = 0; k < 16; k++) m_cnt[p][k] = 0;
     end
     for (int k = 0; k < EXCH_COUNTERS; k++) m_xcnt[k] = 0;
+    for (int k = 0; k < CAND_COUNTERS; k++) m_cxcnt[k] = 0;
+    m_cand_count     = 0;
+    m_pstep_now      = '{default: 0};
+    m_pstep_next     = '{default: 0};
+    m_handover_pulse = 0;
     build_exp_cfg();
   endfunction
 
@@ -898,6 +1028,14 @@ module tb_regs;
       apply           = epoch && m_pending;
       m_applied_pulse = apply;
       m_step_pulse    = apply && m_step;
+
+      // Form the pending step from the banks and inputs of the apply cycle
+      m_pstep_now     = m_pstep_next;
+      m_pstep_next    = '{default: 0};
+      if (apply) m_pstep_next = pstep_expect(sts_ofs, sts_cand_ofs, sts_cand_valid, sts_ref_valid);
+      m_handover_pulse = m_pstep_next.handover;
+      if (pstep_valid) psteps_seen++;
+      if (commit_handover) handovers_seen++;
       if (access) model_access();
       if (apply) begin
         foreach (m_sh[a]) m_act[a] = m_sh[a];
@@ -921,6 +1059,16 @@ module tb_regs;
       end
       for (int k = 0; k < EXCH_COUNTERS; k++) begin
         if (cnt_inc_exch[k] && m_xcnt[k] != 64'hFFFF_FFFF) m_xcnt[k]++;
+      end
+      for (int k = 0; k < CAND_COUNTERS; k++) begin
+        if (cand_cnt_inc[k] && m_cxcnt[k] != 64'hFFFF_FFFF) m_cxcnt[k]++;
+      end
+
+      // Accepted candidate offsets since the channel last had none
+      if (cand_cnt_inc[CXCNT_OFFSETS]) begin
+        if (m_cand_count < 255) m_cand_count++;
+      end else if (!sts_cand_valid) begin
+        m_cand_count = 0;
       end
 
       // Record FIFOs
@@ -961,16 +1109,25 @@ module tb_regs;
     tod_frac <= $urandom;
     if (cnt_traffic) begin
       for (int p = 0; p < P; p++) cnt_inc_port[16*p+:16] <= 16'($urandom & $urandom);
-      cnt_inc_exch <= 8'($urandom & $urandom);
+      cnt_inc_exch <= 10'($urandom & $urandom);
+      cand_cnt_inc <= 10'($urandom & $urandom);
     end else begin
       cnt_inc_port <= '0;
       cnt_inc_exch <= '0;
+      cand_cnt_inc <= '0;
       if (pulse_left > 0) begin
         if (!pulse_phase) begin
           cnt_inc_port[16*pulse_port+pulse_index] <= 1'b1;
           pulse_left--;
         end
         pulse_phase = !pulse_phase;
+      end
+      if (cand_pulse_left > 0) begin
+        if (!cand_pulse_phase) begin
+          cand_cnt_inc[CXCNT_OFFSETS] <= 1'b1;
+          cand_pulse_left--;
+        end
+        cand_pulse_phase = !cand_pulse_phase;
       end
     end
     if (sts_traffic && $urandom_range(0, 7) == 0) begin
@@ -983,7 +1140,7 @@ module tb_regs;
       sts_trim        <= {8'($urandom), 32'($urandom)};
       sts_phase_err   <= $urandom;
       sts_residue     <= $urandom;
-      sts_ofs         <= {32'($urandom), 32'($urandom)};
+      sts_ofs         <= random_offset();
       sts_mpd         <= $urandom;
       sts_ofs_big     <= 1'($urandom);
       sts_big_sec     <= $urandom;
@@ -993,8 +1150,26 @@ module tb_regs;
       sts_in_range    <= P'($urandom);
       sts_stopped     <= P'($urandom);
       for (int p = 0; p < P; p++) sts_fdet[32*p+:32] <= $urandom;
+      sts_cand_valid <= 1'($urandom);
+      sts_ref_valid  <= 1'($urandom);
+      sts_cand_ofs   <= random_offset();
+      sts_cand_mpd   <= $urandom;
+      pstep_rem      <= {32'($urandom), 32'($urandom)};
+      sts_switchover <= $urandom_range(0, 3) == 0;
     end
   endtask
+
+  // Offsets of every size, mostly small enough not to saturate a switchover
+  function automatic logic [63:0] random_offset();
+    case ($urandom_range(
+        0, 3
+    ))
+      0: return 64'(longint'($signed(21'($urandom))));
+      1: return 64'(longint'($signed(41'({$urandom, $urandom}))));
+      2: return 64'(longint'($signed(49'({$urandom, $urandom}))));
+      default: return {32'($urandom), 32'($urandom)};
+    endcase
+  endfunction
 
   //--------------------------------------------------------------------------
   // APB4 requester
@@ -1147,6 +1322,8 @@ module tb_regs;
   endfunction
 
   // Counter presets through the hierarchy, test only
+  localparam int PRESET_EXCH = -1;
+  localparam int PRESET_CAND = -2;
   event        preset_event;
   int          preset_port;
   int          preset_index;
@@ -1165,20 +1342,31 @@ module tb_regs;
 
   for (genvar gk = 0; gk < EXCH_COUNTERS; gk++) begin : g_preset_exch
     always @(preset_event) begin
-      if (preset_port < 0 && preset_index == gk) begin
+      if (preset_port == PRESET_EXCH && preset_index == gk) begin
         force dut.u_cnt.g_exch[gk].count_reg = preset_value;
         release dut.u_cnt.g_exch[gk].count_reg;
       end
     end
   end
 
+  for (genvar gk = 0; gk < CAND_COUNTERS; gk++) begin : g_preset_cand
+    always @(preset_event) begin
+      if (preset_port == PRESET_CAND && preset_index == gk) begin
+        force dut.u_cnt.g_cand[gk].count_reg = preset_value;
+        release dut.u_cnt.g_cand[gk].count_reg;
+      end
+    end
+  end
+
+  // Port p, or the exchange or candidate counters
   task automatic preset_counter(int p, int k, bit [31:0] value);
     @(negedge clk);
     preset_port  = p;
     preset_index = k;
     preset_value = value;
     ->preset_event;
-    if (p < 0) m_xcnt[k] = value;
+    if (p == PRESET_EXCH) m_xcnt[k] = value;
+    else if (p == PRESET_CAND) m_cxcnt[k] = value;
     else m_cnt[p][k] = value;
   endtask
 
@@ -1197,8 +1385,21 @@ module tb_regs;
       read_expect(a, value, $sformatf("reset %s", regs[a].name));
     end
     check(irq == 1'b0, "irq low after reset");
-    check(cfg_ref_port == 0 && cfg_dgl_win == 1024 && cfg_pps_width == 24'h030000 && cfg_gen == 0,
-          "active outputs hold the reset values");
+    check(
+        cfg_ref_port == 0 && cfg_pps_width == 24'h030000 && cfg_gen == 0 && !cfg_cand_en &&
+          cfg_cand_port == 0 && cfg_cand_master_id == 0,
+        "active outputs hold the reset values");
+    check(!pstep_valid && !commit_handover, "no pending step after reset");
+
+    // DGL_WIN resets to 2^(N-6) of the built N
+    begin
+      int dgl_by_n[int] = '{10: 16, 11: 32, 12: 64, 13: 128, 14: 256, 15: 512, 16: 1024};
+      check(dgl_by_n.exists(DDMTD_LOG2N), $sformatf("N = %0d is a legal build", DDMTD_LOG2N));
+      check(cfg_dgl_win == 16'(dgl_by_n[DDMTD_LOG2N]) && cfg_dgl_win == 16'(2 ** (DDMTD_LOG2N - 6)),
+            $sformatf("cfg_dgl_win = %0d at N = %0d", cfg_dgl_win, DDMTD_LOG2N));
+      read_expect(addr_of("DGL_WIN"), 32'(dgl_by_n[DDMTD_LOG2N]), $sformatf(
+                  "DGL_WIN reads %0d at N = %0d", dgl_by_n[DDMTD_LOG2N], DDMTD_LOG2N));
+    end
   endtask
 
   task automatic test_map();
@@ -1397,6 +1598,10 @@ module tb_regs;
     end
     for (int k = 0; k < EXCH_COUNTERS; k++)
       read_expect(addr_of("XCNT", 0, k), 32'(m_xcnt[k]), "exchange counter");
+    for (int k = 0; k < CAND_COUNTERS; k++)
+      read_expect(addr_of("CXCNT", 0, k), 32'(m_cxcnt[k]), "candidate counter");
+    for (int k = 0; k < EXCH_COUNTERS; k++)
+      check(m_xcnt[k] > 0 && m_cxcnt[k] > 0, $sformatf("counter %0d of both channels moved", k));
 
     // Exact pulse count on one counter
     begin
@@ -1413,9 +1618,30 @@ module tb_regs;
       read_expect(addr_of("CNT", p, k), start_value + 37, "37 pulses counted");
     end
 
+    // Exact pulse count on each candidate counter, none on the others
+    for (int k = 0; k < CAND_COUNTERS; k++) begin
+      bit [31:0] cand_before              [CAND_COUNTERS];
+      bit [31:0] exch_before              [EXCH_COUNTERS];
+      int        n = $urandom_range(1, 9);
+      foreach (cand_before[j]) cand_before[j] = 32'(m_cxcnt[j]);
+      foreach (exch_before[j]) exch_before[j] = 32'(m_xcnt[j]);
+      repeat (n) begin
+        @(negedge clk);
+        cand_cnt_inc[k] = 1'b1;
+        @(negedge clk);
+      end
+      wait_idle(2);
+      for (int j = 0; j < CAND_COUNTERS; j++)
+      read_expect(addr_of("CXCNT", 0, j), cand_before[j] + (j == k ? n : 0), $sformatf(
+                  "CXCNT[%0d] after %0d pulses on bit %0d", j, n, k));
+      for (int j = 0; j < EXCH_COUNTERS; j++)
+      read_expect(addr_of("XCNT", 0, j), exch_before[j], "XCNT untouched by the candidate");
+    end
+
     // Saturation
-    for (int p = -1; p < P; p++) begin
-      int count = p < 0 ? EXCH_COUNTERS : PORT_COUNTERS;
+    for (int p = PRESET_CAND; p < P; p++) begin
+      int count = p == PRESET_CAND ? CAND_COUNTERS : p == PRESET_EXCH ? EXCH_COUNTERS :
+          PORT_COUNTERS;
       for (int k = 0; k < count; k++) begin
         preset_counter(p, k, 32'hFFFF_FFF0);
       end
@@ -1432,6 +1658,8 @@ module tb_regs;
     end
     for (int k = 0; k < EXCH_COUNTERS; k++)
       read_expect(addr_of("XCNT", 0, k), 32'hFFFF_FFFF, "saturated");
+    for (int k = 0; k < CAND_COUNTERS; k++)
+      read_expect(addr_of("CXCNT", 0, k), 32'hFFFF_FFFF, "saturated");
   endtask
 
   task automatic test_records();
@@ -1528,8 +1756,9 @@ module tb_regs;
       epoch_in_access = 0;
       if (n % 1000 == 999) begin
         $display(
-            "tb_regs: %0d transfers, %0d commits applied, %0d refused, %0d steps, %0d pops, %0d irq cycles",
-            n + 1, commits_applied, commits_refused, steps_seen, pops_seen, irq_cycles);
+            "tb_regs: %0d transfers, %0d commits applied, %0d refused, %0d steps, %0d pending steps, %0d handovers, %0d pops, %0d irq cycles",
+            n + 1, commits_applied, commits_refused, steps_seen, psteps_seen, handovers_seen,
+            pops_seen, irq_cycles);
       end
     end
     fifo_traffic = 0;
@@ -1558,8 +1787,15 @@ module tb_regs;
     sts_in_range    = '0;
     sts_stopped     = '0;
     sts_fdet        = '0;
+    sts_cand_valid  = 1'b0;
+    sts_cand_ofs    = '0;
+    sts_cand_mpd    = '0;
+    sts_ref_valid   = 1'b0;
+    pstep_rem       = '0;
+    sts_switchover  = 1'b0;
     cnt_inc_port    = '0;
     cnt_inc_exch    = '0;
+    cand_cnt_inc    = '0;
   endtask
 
   task automatic test_core_reset();
@@ -1584,6 +1820,352 @@ module tb_regs;
 
 
   //--------------------------------------------------------------------------
+  // Candidate channel status and the pending step
+  //--------------------------------------------------------------------------
+
+  task automatic test_cand_status();
+    $display("tb_regs: candidate channel and pending step status registers");
+    for (int n = 0; n < 8; n++) begin
+      bit        valid = 1'($urandom);
+      bit [63:0] ofs = {$urandom, $urandom};
+      bit [31:0] mpd = $urandom;
+      bit [63:0] rem = {$urandom, $urandom};
+      @(negedge clk);
+      sts_cand_valid = valid;
+      sts_cand_ofs   = ofs;
+      sts_cand_mpd   = mpd;
+      pstep_rem      = rem;
+      wait_idle(2);
+      read_expect(addr_of("CAND_STS"), 32'(valid) | 32'(m_cand_count) << 8, "CAND_STS");
+      read_expect(addr_of("CAND_OFS_HI"), ofs[63:32], "CAND_OFS_HI");
+      read_expect(addr_of("CAND_OFS_LO"), ofs[31:0], "CAND_OFS_LO");
+      read_expect(addr_of("CAND_MPD"), mpd, "CAND_MPD");
+      read_expect(addr_of("PSTEP_HI"), rem[63:32], "PSTEP_HI");
+      read_expect(addr_of("PSTEP_LO"), rem[31:0], "PSTEP_LO");
+    end
+
+    // Count accepted candidate offsets, clear while the channel has none
+    @(negedge clk);
+    sts_cand_valid = 1'b0;
+    wait_idle(2);
+    read_expect(addr_of("CAND_STS"), 32'd0, "CAND_STS clear without an offset");
+    @(negedge clk);
+    sts_cand_valid   = 1'b1;
+    cand_pulse_phase = 0;
+    cand_pulse_left  = 5;
+    wait (cand_pulse_left == 0);
+    wait_idle(3);
+    read_expect(addr_of("CAND_STS"), 32'h0000_0501, "five accepted candidate offsets");
+    cand_pulse_left = 260;
+    wait (cand_pulse_left == 0);
+    wait_idle(3);
+    read_expect(addr_of("CAND_STS"), 32'h0000_FF01, "count saturates at 255");
+    @(negedge clk);
+    sts_cand_valid = 1'b0;
+    wait_idle(2);
+    read_expect(addr_of("CAND_STS"), 32'd0, "count clears with the channel restart");
+    @(negedge clk);
+    cand_cnt_inc[CXCNT_OFFSETS] = 1'b1;
+    sts_cand_valid = 1'b1;
+    wait_idle(3);
+    read_expect(addr_of("CAND_STS"), 32'h0000_0101, "first offset with the valid flag");
+    clear_status();
+  endtask
+
+  // Write one shadow field, keeping the rest of its register
+  task automatic write_field(string r, string f, longint v, int p = 0);
+    int fi = find_field(r, f);
+    int a = fields[fi].offset + fields[fi].pstride * p;
+    bit e;
+    apb_write(a, set_field(m_sh[a], fi, v), e);
+    check(!e, $sformatf("write %s.%s", r, f));
+  endtask
+
+  // Commit and apply without exchange inputs, for setting up the old bank
+  task automatic commit_quiet();
+    bit e;
+    @(negedge clk);
+    sts_cand_valid = 1'b0;
+    sts_ref_valid  = 1'b0;
+    commit(1'b0, e);
+    check(!e && m_pending, "set-up commit accepted");
+    pulse_epoch();
+    wait_idle(3);
+  endtask
+
+  int pstep_cases;
+
+  // Apply the pending commit with the exchange inputs given in the epoch cycle E
+  // and the opposite flags and other offsets around it. Check that the handover
+  // comes in E + 1 and the pending step in E + 2 with the amount of the rule
+  // and, when one is given, the literal amount.
+  task automatic pstep_case(string what, bit cand_valid, bit ref_valid, logic [63:0] ofs_ref,
+                            logic [63:0] ofs_cand, bit has_literal = 0, logic [63:0] literal = 0,
+                            bit step = 0);
+    pstep_t e;
+    bit     err;
+    commit(step, err);
+    check(!err && m_pending, $sformatf("%s: commit accepted", what));
+    wait_idle($urandom_range(0, 3));
+    @(negedge clk);
+    sts_cand_valid = !cand_valid;
+    sts_ref_valid  = !ref_valid;
+    sts_ofs        = ~ofs_ref;
+    sts_cand_ofs   = ~ofs_cand;
+    @(negedge clk);
+    epoch          = 1'b1;
+    sts_cand_valid = cand_valid;
+    sts_ref_valid  = ref_valid;
+    sts_ofs        = ofs_ref;
+    sts_cand_ofs   = ofs_cand;
+    e              = pstep_expect(ofs_ref, ofs_cand, cand_valid, ref_valid);
+    if (has_literal) begin
+      check(e.valid == (literal != 0) && (!e.valid || e.add == literal), $sformatf(
+            "%s: rule gives %h, worked value %h", what, e.valid ? e.add : 64'd0, literal));
+    end
+    @(posedge clk);
+    check(!commit_applied && !commit_handover && !pstep_valid, $sformatf(
+          "%s: nothing in the epoch cycle", what));
+    @(negedge clk);
+    epoch          = 1'b0;
+    sts_cand_valid = !cand_valid;
+    sts_ref_valid  = !ref_valid;
+    sts_ofs        = ofs_cand;
+    sts_cand_ofs   = ofs_ref;
+    @(posedge clk);
+    check(commit_applied && step_valid == step && commit_handover == e.handover && !pstep_valid,
+          $sformatf(
+          "%s: E + 1 commit_applied %b step_valid %b commit_handover %b, expected 1 %b %b",
+          what,
+          commit_applied,
+          step_valid,
+          commit_handover,
+          step,
+          e.handover
+          ));
+    @(posedge clk);
+    check(pstep_valid == e.valid && (!e.valid || pstep_add == e.add) && !commit_handover, $sformatf(
+          "%s: E + 2 pstep_valid %b pstep_add %h, expected %b %h",
+          what,
+          pstep_valid,
+          pstep_add,
+          e.valid,
+          e.add
+          ));
+    @(posedge clk);
+    check(!pstep_valid, $sformatf("%s: pstep_valid lasts one cycle", what));
+    pstep_cases++;
+  endtask
+
+  // Set the reference and candidate of the active bank, with the new bank
+  // otherwise unchanged
+  task automatic set_reference(int ref_port, bit cand_en, int cand_port);
+    write_field("REF_PORT", "PORT", ref_port);
+    write_field("CAND_CTRL", "ENABLE", cand_en);
+    write_field("CAND_CTRL", "PORT", cand_port);
+    commit_quiet();
+  endtask
+
+  task automatic test_pstep();
+    int        r;
+    int        c;
+    int        other;
+    bit        cand_valid;
+    bit        ref_valid;
+    bit [63:0] big = 64'h0000_7FFF_FFFF_FFFF;
+    $display("tb_regs: pending step and handover of a commit");
+    clear_status();
+    pstep_cases = 0;
+
+    // Start from zero latencies and asymmetries, reference 0, candidate off
+    for (int p = 0; p < P; p++) begin
+      write_field("RX_LAT", "LAT", 0, p);
+      write_field("TX_LAT", "LAT", 0, p);
+      write_field("ASYM", "ASYM", 0, p);
+    end
+    set_reference(0, 0, 0);
+    check(cfg_ref_port == 0 && !cfg_cand_en, "reference 0 and no candidate");
+
+    // Latency and asymmetry changes of the reference, worked by hand
+    write_field("RX_LAT", "LAT", 1000);
+    write_field("TX_LAT", "LAT", 2000);
+    pstep_case("latencies up, s = 500", 1, 1, 64'd7, 64'd9, 1, -64'sd500 * 65536);
+    write_field("ASYM", "ASYM", 32'hFFFF_FFF9);
+    pstep_case("asymmetry -7, s = 7", 1, 1, 64'd7, 64'd9, 1, -64'sd7 * 65536);
+    write_field("TX_LAT", "LAT", 2003);
+    pstep_case("TX up 3, s = floor(3 / 2) = 1", 0, 0, 0, 0, 1, -64'sd1 * 65536);
+    write_field("RX_LAT", "LAT", 1003);
+    pstep_case("RX up 3, s = floor(-3 / 2) = -2", 0, 0, 0, 0, 1, 64'sd2 * 65536);
+    write_field("TX_LAT", "LAT", 2004);
+    pstep_case("TX up 1, s = floor(1 / 2) = 0", 0, 0, 0, 0, 1, 64'd0);
+    write_field("TX_LAT", "LAT", 2003);
+    pstep_case("TX down 1, s = floor(-1 / 2) = -1", 0, 0, 0, 0, 1, 64'sd1 * 65536);
+    write_field("RX_LAT", "LAT", 1005);
+    write_field("TX_LAT", "LAT", 2007);
+    write_field("ASYM", "ASYM", 32'h0000_0003);
+    pstep_case("all three, s = floor(2 / 2) - 10 = -9", 0, 0, 0, 0, 1, 64'sd9 * 65536);
+    pstep_case("nothing changed", 1, 1, 64'd5, 64'd6, 1, 64'd0);
+    write_field("RX_LAT", "LAT", 32'h0FFF_FFFF);
+    write_field("TX_LAT", "LAT", 0);
+    write_field("ASYM", "ASYM", 32'h8000_0000);
+    pstep_case("largest change", 0, 0, 0, 0);
+    write_field("ASYM", "ASYM", 32'h7FFF_FFFF);
+    write_field("TX_LAT", "LAT", 32'h0FFF_FFFF);
+    pstep_case("largest change back", 0, 0, 0, 0, 0, 0, 1);
+    if (P > 1) begin
+      write_field("RX_LAT", "LAT", 12345, P - 1);
+      write_field("ASYM", "ASYM", 999, P - 1);
+      pstep_case("change of another port only", 1, 1, 64'd5, 64'd6, 1, 64'd0);
+    end
+
+    // Random changes of the reference's fields, with the step now and then
+    for (int n = 0; n < 40; n++) begin
+      r = $urandom_range(0, P - 1);
+      if (r != cfg_ref_port) set_reference(r, 1'($urandom), $urandom_range(0, P - 1));
+      if ($urandom_range(0, 2) != 0)
+        write_field("RX_LAT", "LAT", $urandom_range(0, 32'h0FFF_FFFF), r);
+      if ($urandom_range(0, 2) != 0)
+        write_field("TX_LAT", "LAT", $urandom_range(0, 32'h0FFF_FFFF), r);
+      if ($urandom_range(0, 2) != 0) write_field("ASYM", "ASYM", $urandom, r);
+      pstep_case($sformatf("random re-trim %0d on port %0d", n, r), 1'($urandom), 1'($urandom),
+                 random_offset(), random_offset(), 0, 0, n % 5 == 0);
+    end
+
+    if (P > 1) begin
+      // Qualified switchover, worked by hand
+      for (int p = 0; p < P; p++) begin
+        write_field("RX_LAT", "LAT", 0, p);
+        write_field("TX_LAT", "LAT", 0, p);
+        write_field("ASYM", "ASYM", 0, p);
+      end
+      set_reference(0, 1, 1);
+      write_field("REF_PORT", "PORT", 1);
+      pstep_case("switchover, o_c - o_r = 600", 1, 1, 64'd400, 64'd1000, 1, -64'sd600 * 65536);
+      check(cfg_ref_port == 1, "reference is port 1");
+      set_reference(1, 1, 0);
+      write_field("REF_PORT", "PORT", 0);
+      write_field("TX_LAT", "LAT", 10, 0);
+      write_field("ASYM", "ASYM", 32'hFFFF_FFFE, 0);
+      pstep_case("switchover with re-trim, s = 7, o_c - o_r = -100", 1, 1, 64'd50, -64'sd50, 1,
+                 64'sd93 * 65536);
+
+      // Switchovers that do not qualify, and one that qualifies with no amount
+      set_reference(0, 1, 1);
+      write_field("REF_PORT", "PORT", 1);
+      pstep_case("no candidate offset", 0, 1, 64'd400, 64'd1000, 1, 64'd0);
+      check(cfg_ref_port == 1, "reference moved without a handover");
+      set_reference(1, 1, 0);
+      write_field("REF_PORT", "PORT", 0);
+      pstep_case("no reference offset", 1, 0, 64'd400, 64'd1000, 1, 64'd0);
+      set_reference(0, 0, 1);
+      write_field("REF_PORT", "PORT", 1);
+      pstep_case("candidate disabled", 1, 1, 64'd400, 64'd1000, 1, 64'd0);
+      set_reference(1, 0, 0);
+      write_field("CAND_CTRL", "ENABLE", 1);
+      write_field("REF_PORT", "PORT", 0);
+      pstep_case("candidate enabled only by this commit", 1, 1, 64'd400, 64'd1000, 1, 64'd0);
+      set_reference(0, 1, 0);
+      write_field("REF_PORT", "PORT", 1);
+      pstep_case("candidate on the old reference", 1, 1, 64'd400, 64'd1000, 1, 64'd0);
+      if (P > 2) begin
+        set_reference(1, 1, 2);
+        write_field("REF_PORT", "PORT", 0);
+        pstep_case("candidate on another port", 1, 1, 64'd400, 64'd1000, 1, 64'd0);
+      end
+      set_reference(0, 1, 1);
+      write_field("REF_PORT", "PORT", 1);
+      pstep_case("qualified with equal offsets", 1, 1, 64'd777, 64'd777, 1, 64'd0);
+      check(handovers_seen > 0, "handover seen");
+
+      // Saturation at the 48-bit boundary of the amount in 2^-16 ns
+      set_reference(1, 1, 0);
+      write_field("REF_PORT", "PORT", 0);
+      pstep_case("largest amount that fits", 1, 1, big, 64'd0, 1, {big[47:0], 16'd0});
+      set_reference(0, 1, 1);
+      write_field("REF_PORT", "PORT", 1);
+      pstep_case("one above saturates", 1, 1, big + 1, 64'd0, 1, 64'h7FFF_FFFF_FFFF_FFFF);
+      set_reference(1, 1, 0);
+      write_field("REF_PORT", "PORT", 0);
+      pstep_case("most negative that fits", 1, 1, ~big, 64'd0, 1, 64'h8000_0000_0000_0000);
+      set_reference(0, 1, 1);
+      write_field("REF_PORT", "PORT", 1);
+      pstep_case("one below saturates", 1, 1, ~big, 64'd1, 1, 64'h8000_0000_0000_0000);
+      set_reference(1, 1, 0);
+      write_field("REF_PORT", "PORT", 0);
+      pstep_case("offsets of opposite extremes", 1, 1, 64'h8000_0000_0000_0000,
+                 64'h7FFF_FFFF_FFFF_FFFF, 1, 64'h8000_0000_0000_0000);
+      set_reference(0, 1, 1);
+      write_field("REF_PORT", "PORT", 1);
+      pstep_case("offsets of opposite extremes, reversed", 1, 1, 64'h7FFF_FFFF_FFFF_FFFF,
+                 64'h8000_0000_0000_0000, 1, 64'h7FFF_FFFF_FFFF_FFFF);
+
+      // Random switchovers with random flags, candidates and re-trims
+      for (int n = 0; n < 60; n++) begin
+        r = int'(cfg_ref_port);
+        c = $urandom_range(0, P - 1);
+        other = $urandom_range(0, P - 1);
+        set_reference(r, 1'($urandom_range(0, 3) != 0), c);
+        write_field("REF_PORT", "PORT", $urandom_range(0, 3) != 0 ? c : other);
+        if ($urandom_range(0, 1)) write_field("TX_LAT", "LAT", $urandom_range(0, 32'hFFFF), c);
+        if ($urandom_range(0, 1)) write_field("ASYM", "ASYM", $urandom, c);
+        cand_valid = $urandom_range(0, 3) != 0;
+        ref_valid  = $urandom_range(0, 3) != 0;
+        pstep_case($sformatf("random switchover %0d", n), cand_valid, ref_valid, random_offset(),
+                   random_offset(), 0, 0, n % 7 == 0);
+      end
+    end
+    test_back_to_back();
+    $display("tb_regs: %0d pending-step cases, %0d pulses, %0d handovers", pstep_cases,
+             psteps_seen, handovers_seen);
+    clear_status();
+  endtask
+
+  // Apply a re-trim, then the same bank again two cycles later, which must
+  // give no second pending step
+  task automatic test_back_to_back();
+    bit        e;
+    bit [31:0] gen;
+    int        pulses;
+    for (int n = 0; n < 4; n++) begin
+      int r = int'(cfg_ref_port);
+      write_field("RX_LAT", "LAT", (sh_field("RX_LAT", "LAT", r) + 2) % (1 << 28), r);
+      commit(1'b0, e);
+      check(!e && m_pending, "first commit accepted");
+      wait_idle(2);
+      gen    = m_gen;
+      pulses = psteps_seen;
+
+      // Setup of the second request in the epoch cycle, access in the next
+      // cycle and the following epoch right after it
+      @(negedge clk);
+      psel    = 1'b1;
+      penable = 1'b0;
+      pwrite  = 1'b1;
+      paddr   = 12'(addr_of("COMMIT"));
+      pwdata  = 32'd1;
+      pstrb   = 4'hF;
+      epoch   = 1'b1;
+      @(negedge clk);
+      penable = 1'b1;
+      epoch   = 1'b0;
+      @(negedge clk);
+      psel    = 1'b0;
+      penable = 1'b0;
+      epoch   = 1'b1;
+      @(negedge clk);
+      epoch   = 1'b0;
+      apb_end = $time;
+      wait_idle(4);
+      check(m_gen == gen + 2 && cfg_gen == 8'(gen + 2), "two applies two cycles apart");
+      check(
+          psteps_seen - pulses == 1, $sformatf(
+          "one pending step for the re-trim and none for the repeat, %0d seen", psteps_seen - pulses
+          ));
+    end
+  endtask
+
+
+  //--------------------------------------------------------------------------
   // Interrupts
   //--------------------------------------------------------------------------
 
@@ -1599,7 +2181,7 @@ module tb_regs;
 
   // Pulses on the counter increments in the access phase of the next transfer
   bit      [16*P-1:0] port_inc_in_access;
-  bit      [     7:0] exch_inc_in_access;
+  bit      [     9:0] exch_inc_in_access;
 
   function automatic void add_source(string status, string field, int port, bit level);
     source_t src;
@@ -1645,6 +2227,7 @@ module tb_regs;
       "UNALIGN":        sts_aligned = 1'b0;
       "HOLDOVER":       sts_servo_state = 3'd3;
       "HOLDOVER_EXIT":  sts_servo_state = 3'd2;
+      "SWITCHOVER":     sts_switchover = 1'b1;
       "COMMIT_APPLIED": epoch = 1'b1;
       "STALE_FUP", "STALE_DRESP", "GAP", "DLY_OUTLIER", "OFS_OUTLIER": begin
         case (src.field)
@@ -1668,8 +2251,9 @@ module tb_regs;
     fork
       begin
         @(negedge clk);
-        epoch        = 1'b0;
-        sts_ffw_wait = 1'b0;
+        epoch          = 1'b0;
+        sts_ffw_wait   = 1'b0;
+        sts_switchover = 1'b0;
       end
     join_none
   endtask
@@ -1711,6 +2295,7 @@ module tb_regs;
     sts_servo_state = 3'd2;
     sts_in_range    = '1;
     sts_ffw_wait    = 1'b0;
+    sts_switchover  = 1'b0;
     cnt_inc_exch    = '0;
     cnt_inc_port    = '0;
   endtask
@@ -1868,8 +2453,8 @@ module tb_regs;
     bit [31:0] applied = source_bit(sources[find_source("COMMIT_APPLIED")]);
     bit [31:0] ffw = source_bit(sources[find_source("FFW_WAIT")]);
     bit [31:0] range = source_bit(sources[find_source("REF_RANGE")]);
-    bit [31:0] switchover = 32'(1) << fields[find_field("IRQ_STATUS", "SWITCHOVER")].lsb;
-    $display("tb_regs: interrupt set and clear in one cycle, reserved and qualified sources");
+    bit [31:0] switchover = source_bit(sources[find_source("SWITCHOVER")]);
+    $display("tb_regs: interrupt set and clear in one cycle, qualified sources");
     hold_fifos = 1;
     quiet_sources();
     clear_irq_all();
@@ -1880,7 +2465,7 @@ module tb_regs;
     cnt_inc_exch[3] = 1'b1;
     wait_idle(3);
     check(irq, "irq high before the collision");
-    exch_inc_in_access = 8'h08;
+    exch_inc_in_access = 10'h008;
     write_expect(sa, gap, 1'b0, "clear of GAP while GAP fires");
     exch_inc_in_access = 0;
     sample_irq(4, seen);
@@ -1939,12 +2524,19 @@ module tb_regs;
     wait_idle(2);
     clear_irq_all();
 
-    // Check the reserved switchover bit
+    // Check that a switchover pulse sets its bit alone, with irq two cycles later
     set_enables(switchover, 0);
     read_expect(addr_of("IRQ_ENABLE"), switchover, "switchover enable kept");
-    sample_irq(8, seen);
-    check(seen == 0, "no switchover interrupt");
-    read_expect(sa, 32'd0, "switchover status stays clear");
+    sample_irq(4, seen);
+    check(seen[3:0] == 0, "no switchover interrupt before the pulse");
+    @(negedge clk);
+    sts_switchover = 1'b1;
+    @(negedge clk);
+    sts_switchover = 1'b0;
+    read_expect(sa, switchover, "switchover status set by the pulse");
+    check(irq, "irq from the switchover");
+    write_expect(sa, switchover, 1'b0, "clear of the switchover status");
+    read_expect(sa, 32'd0, "switchover status cleared");
 
     // Write enables with strobes and with absent ports
     apb_write(addr_of("IRQ_ENABLE"), 32'hFFFF_FFFF, e, 4'b0010);
@@ -1955,9 +2547,9 @@ module tb_regs;
 
     // Clear byte 0 only
     @(negedge clk);
-    cnt_inc_exch = 8'h3E;
+    cnt_inc_exch = 10'h03E;
     @(negedge clk);
-    cnt_inc_exch = 8'h00;
+    cnt_inc_exch = 10'h000;
     wait_idle(2);
     d = m_irq_status;
     apb_write(sa, 32'hFFFF_FFFF, e, 4'b0001);
@@ -1993,7 +2585,7 @@ module tb_regs;
       end
     end
     foreach (fields[i]) begin
-      if (fields[i].reg_name == "IRQ_STATUS" && fields[i].field != "SWITCHOVER")
+      if (fields[i].reg_name == "IRQ_STATUS")
         add_source("IRQ_STATUS", fields[i].field, 0, fields[i].field == "REF_RANGE");
     end
     foreach (fields[i]) begin
@@ -2021,6 +2613,8 @@ module tb_regs;
     test_counters();
     test_records();
     test_snapshot();
+    test_cand_status();
+    test_pstep();
     test_irq_sources();
     test_irq_special();
     test_random(6000);
