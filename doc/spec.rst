@@ -872,10 +872,13 @@ The alignment move uses the same rounded period as the count, so a move of a
 whole cycle (``align_move`` = 2^32) is exactly one nominal increment. It is
 formed by a constant multiply in 16-bit pieces over four cycles.
 
-``step_valid`` comes from ``mto_regs`` in the first cycle in which ``cfg_gen``
-shows the generation of the commit. The generation travels with the leading
-TOD: ``tod_la_gen`` in cycle k is ``cfg_gen`` of cycle k - 5, so L(v + 5) is
-both the first stepped value and the first value of the new generation.
+``step_valid`` comes from ``mto_regs`` in the second cycle in which
+``cfg_gen`` shows the generation of the commit (cycle E + 2 of the epoch E
+that applies it). The generation travels with the leading TOD:
+``tod_la_gen`` in cycle k is ``cfg_gen`` of cycle k - 6, so L(v + 5) is both
+the first stepped value and the first value of the new generation. The
+generation is held back by the one cycle that ``mto_regs`` needs to form the
+pending step of the same commit (see Forming the pending step).
 ``hist_gen`` is ``tod_la_gen`` of 28 cycles earlier.
 
 Slew
@@ -1585,10 +1588,8 @@ the TOD still to come. From cycle k to k + 1, with the first matching row:
 =====================  ==========================================  ==========
 Condition in k         ``pstep_rem`` in k + 1                      pshare(k + 1)
 =====================  ==========================================  ==========
-``step_valid`` and     sat64(``pstep_add``)                        0
-``pstep_valid``
-``step_valid``         0                                           0
 ``pstep_valid``        sat64(pstep_rem + ``pstep_add``)            0
+``step_valid``         pstep_rem                                   0
 otherwise              pstep_rem - pshare(k + 1)                   clamp(pstep_rem, Cp)
 =====================  ==========================================  ==========
 
@@ -1607,9 +1608,12 @@ share formed in the cycle before ``SLEW_MAX`` is lowered still uses the old
 Cp, and in the windows that contain the change the larger of the two values is
 the bound.
 
+A step leaves the pending step in place. Firmware forms a step from
+``OFFSET``, which already excludes the pending step, so the pending step is
+still owed after the step.
+
 ``pstep_valid`` comes from ``mto_regs`` in the same cycle as ``step_valid``
-would (the first cycle in which ``cfg_gen`` shows the generation of the
-commit). ``tod_la_pstep`` in cycle k is floor(P(k) / 2^16), saturated to
+would (cycle E + 2). ``tod_la_pstep`` in cycle k is floor(P(k) / 2^16), saturated to
 48 bits signed (2^-16 ns), with
 
    P(k) = pstep_rem(k - 4) + pshare(k - 7) + pshare(k - 6) + pshare(k - 5)
@@ -1654,7 +1658,10 @@ Commit                                      ``pstep_add`` (2^-32 ns)
 
 A switchover is qualified when, in cycle E, the old active
 ``CAND_CTRL.enable`` is set, the old active ``CAND_CTRL.port`` equals the new
-``REF_PORT``, the candidate channel has an accepted offset since it last
+``REF_PORT``, the new ``MASTER_ID`` and ``MASTER_PORT`` equal the old active
+``CAND_MASTER_ID`` and ``CAND_MASTER_PORT`` (the offset was measured against
+that master), ``PORT_STS.phase_ok`` of the new ``REF_PORT`` is set, the
+candidate channel has an accepted offset since it last
 restarted (``sts_cand_valid``), and the reference channel has one too
 (``sts_ref_valid``). o_c and o_r are the last accepted offsets of the
 candidate channel and of the reference channel in cycle E (``sts_cand_ofs``
@@ -1663,11 +1670,12 @@ amount always fits in 64 bits.
 
 ``commit_handover`` is a pulse in cycle E + 1, with ``commit_applied``, for
 every qualified switchover, even when its amount is zero. ``pstep_valid`` is
-a pulse in cycle E + 2, one cycle after ``commit_applied`` and
-``step_valid``, with ``pstep_add`` in the same cycle, and it is raised only
-when the amount is not zero. When the commit also carries ``COMMIT.step``,
-the TOD therefore sees ``step_valid`` first and the pending step one cycle
-later.
+a pulse in cycle E + 2, one cycle after ``commit_applied``, with
+``pstep_add`` in the same cycle, and it is raised only when the amount is not
+zero. ``step_valid`` of a commit that carries ``COMMIT.step`` comes in the
+same cycle, and the TOD holds the generation back by one cycle to match, so
+the first leading value of the new generation has the step, the new pending
+step and the new latencies together.
 
 The amount is pipelined as follows:
 
@@ -1706,7 +1714,10 @@ phase setpoint so that the phase error and the FFW hold:
    sp = (sp + ph[r] - ph[r_old]) mod 2^32
 
 Both phases are those of cycle E, r is ``cfg_ref_port`` in cycle E + 1 and
-r_old the one in cycle E. The update then runs as usual on port r, so it
+r_old the one in cycle E. When ``ph_ok`` of r_old is low in cycle E, its
+phase is not trusted and the rebase keeps the error of the last phase-locked
+update instead (sp = (ph[r] + ``e_p``) mod 2^32). ``mto_regs`` qualifies a
+switchover only with ``ph_ok`` of r high in cycle E. The update then runs as usual on port r, so it
 takes ``ph``, ``ph_ok``, ``link``, ``stopped``, ``in_range`` and the phase
 sample flag of port r. e equals the error against r_old, the alignment adds
 to the rebased ``sp``, and a holdover entry or a hold keeps the rebased
@@ -1839,11 +1850,11 @@ Cycle      Effect
 e          The old active bank and generation are still seen
 e + 1      New active bank, ``cfg_gen`` and ``GEN`` incremented,
            ``commit_applied`` high for one cycle, ``pending`` clear and
-           ``applied`` set. ``step_valid`` is high for this cycle when
-           ``COMMIT.step`` was set, and ``commit_handover`` for a
-           qualified switchover.
-e + 2      ``pstep_valid`` and ``pstep_add`` when the commit has a pending
-           step (see Forming the pending step)
+           ``applied`` set. ``commit_handover`` is high for this cycle
+           for a qualified switchover.
+e + 2      ``step_valid`` when ``COMMIT.step`` was set, and
+           ``pstep_valid`` and ``pstep_add`` when the commit has a
+           pending step (see Forming the pending step)
 =========  ==============================================================
 
 ``step_sec``, ``step_ns`` and ``step_frac`` hold the active ``STEP_*``

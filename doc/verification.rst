@@ -348,7 +348,7 @@ In the step test, every offset on ``ofs_valid`` is compared with the TOD
 error that the plant measured at the SOF edge of the latest Sync, and must be
 within 100 ps of it. The first offset after each step must differ from the
 last one before it by the step, within 100 ps. ``step_valid`` must come in
-cycle E + 1 of the epoch that applies the step.
+cycle E + 2 of the epoch that applies the step.
 
 Outcome
 ^^^^^^^

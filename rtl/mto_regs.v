@@ -209,6 +209,7 @@ module mto_regs #(
   wire [           31:0] gen_next;
   reg                    commit_applied_reg;
   wire                   commit_applied_next;
+  reg                    step_apply_reg;
   reg                    step_valid_reg;
   wire                   step_valid_next;
 
@@ -339,6 +340,13 @@ module mto_regs #(
       .ref_port_old   (act_reg[`MTO_RM_SH_REF_PORT_PORT]),
       .cand_en_old    (act_reg[`MTO_RM_SH_CAND_CTRL_ENABLE]),
       .cand_port_old  (act_reg[`MTO_RM_SH_CAND_CTRL_PORT]),
+      .master_id_new  ({
+        sh_reg[`MTO_RM_SH_MASTER_ID_HI_CLOCK_ID_HI],
+        sh_reg[`MTO_RM_SH_MASTER_ID_LO_CLOCK_ID_LO],
+        sh_reg[`MTO_RM_SH_MASTER_PORT_PORT_NUMBER]
+      }),
+      .cand_master_old(cfg_cand_master_id),
+      .ph_ok          (sts_ph_ok),
       .sts_ofs        (sts_ofs),
       .sts_cand_ofs   (sts_cand_ofs),
       .sts_cand_valid (sts_cand_valid),
@@ -369,6 +377,7 @@ module mto_regs #(
       field_reg          <= 8'd0;
       gen_reg            <= 32'd0;
       commit_applied_reg <= 1'b0;
+      step_apply_reg     <= 1'b0;
       step_valid_reg     <= 1'b0;
     end else begin
       sh_reg             <= sh_next;
@@ -380,7 +389,8 @@ module mto_regs #(
       field_reg          <= field_next;
       gen_reg            <= gen_next;
       commit_applied_reg <= commit_applied_next;
-      step_valid_reg     <= step_valid_next;
+      step_apply_reg     <= step_valid_next;
+      step_valid_reg     <= step_apply_reg;
     end
   end
 

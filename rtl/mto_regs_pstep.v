@@ -20,6 +20,11 @@ module mto_regs_pstep #(
     input wire       cand_en_old,
     input wire [2:0] cand_port_old,
 
+    // New master against the qualified candidate, and the phases behind the rebase
+    input wire [79:0] master_id_new,
+    input wire [79:0] cand_master_old,
+    input wire [NUM_PORTS-1:0] ph_ok,
+
     input wire [63:0] sts_ofs,
     input wire [63:0] sts_cand_ofs,
     input wire        sts_cand_valid,
@@ -138,9 +143,19 @@ module mto_regs_pstep #(
   wire qualified;
   wire use_offsets;
 
+  reg new_ph_ok;
+
+  // Require a valid phase on the new port, because the servo rebases on it
+  always @* begin
+    new_ph_ok = 1'b0;
+    for (i = 0; i < P; i = i + 1) begin
+      if (ref_port_new == i[2:0]) new_ph_ok = ph_ok[i];
+    end
+  end
+
   assign same_ref = ref_port_new == ref_port_old;
   assign qualified = !same_ref && cand_en_old && cand_port_old == ref_port_new &&
-      sts_cand_valid && sts_ref_valid;
+      master_id_new == cand_master_old && new_ph_ok && sts_cand_valid && sts_ref_valid;
   assign use_offsets = !same_ref;
 
   // Sum o_r - o_c + (-s) in carry-save form, the +1 of the negation in the

@@ -139,6 +139,7 @@ module mto_servo #(
   wire              commit;
   wire [  PH_W-1:0] smp_ph;
   wire [  PH_W-1:0] smp_ph_new;
+  wire              smp_ph_ok_old;
   wire              smp_ph_ok;
   wire              smp_ref_ok;
   wire [      31:0] smp_res;
@@ -175,6 +176,7 @@ module mto_servo #(
       .ofs             (ofs),
       .smp_ph          (smp_ph),
       .smp_ph_new      (smp_ph_new),
+      .smp_ph_ok_old   (smp_ph_ok_old),
       .smp_ph_ok       (smp_ph_ok),
       .smp_ref_ok      (smp_ref_ok),
       .smp_res         (smp_res),
@@ -532,8 +534,15 @@ module mto_servo #(
   reg [PH_W-1:0] setpoint_new_reg;
 
   always @(posedge clk) begin
-    // ph[r] - ph[r_old], both of the epoch cycle
-    rebase_reg <= switchover ? smp_ph_new - smp_ph : {PH_W{1'b0}};
+    // ph[r] - ph[r_old], both of the epoch cycle. Without a valid phase on
+    // the old port the rebase keeps the error of the last phase-locked update.
+    if (!switchover) begin
+      rebase_reg <= {PH_W{1'b0}};
+    end else if (smp_ph_ok_old) begin
+      rebase_reg <= smp_ph_new - smp_ph;
+    end else begin
+      rebase_reg <= smp_ph_new + prop_err_reg - setpoint_reg;
+    end
     setpoint_base_reg <= setpoint_reg + rebase_reg;
     setpoint_new_reg <= setpoint_base_reg + (align_update ? align_reg : 32'd0);
   end

@@ -30,6 +30,7 @@ module mto_servo_ref #(
 
     output wire [  `MTO_PH_W-1:0] smp_ph,
     output wire [  `MTO_PH_W-1:0] smp_ph_new,
+    output wire                   smp_ph_ok_old,
     output wire                   smp_ph_ok,
     output wire                   smp_ref_ok,
     output wire [           31:0] smp_res,
@@ -148,6 +149,7 @@ module mto_servo_ref #(
   assign smp_ph       = smp_ph_reg[PH_W*smp_port_reg+:PH_W];
   assign smp_ph_new   = smp_ph_reg[PH_W*ref_port+:PH_W];
   assign smp_ph_ok    = smp_ph_ok_reg[judge_port];
+  assign smp_ph_ok_old = smp_ph_ok_reg[smp_port_reg];
   assign smp_ref_ok   = smp_usable_reg[judge_port];
   assign smp_res      = smp_res_reg;
   assign smp_fdet     = smp_fdet_reg;

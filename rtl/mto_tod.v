@@ -184,6 +184,7 @@ module mto_tod #(
   reg p3_carry_reg;
   reg signed [31:0] p3_ns_reg;
   reg [SEC_W-1:0] p3_sec_reg;
+  reg [GEN_W-1:0] gen_delay_reg;
   reg [GEN_W-1:0] p3_gen_reg;
   reg p3_jump_reg;
   reg [FRAC_W-1:0] p4_frac_reg;
@@ -224,6 +225,7 @@ module mto_tod #(
       p3_carry_reg    <= 1'b0;
       p3_ns_reg       <= T_NS;
       p3_sec_reg      <= {SEC_W{1'b0}};
+      gen_delay_reg   <= {GEN_W{1'b0}};
       p3_gen_reg      <= {GEN_W{1'b0}};
       p3_jump_reg     <= 1'b0;
       p4_frac_reg     <= T_FRAC;
@@ -243,6 +245,9 @@ module mto_tod #(
       p6_gen_reg      <= {GEN_W{1'b0}};
       p6_jump_reg     <= 1'b0;
     end else begin
+      // Hold the generation back to the cycle of its step
+      gen_delay_reg <= cfg_gen;
+
       // Add the slew share
       p1_delta_reg <= inc_reg + {{(DELTA_W-SHARE_W){share[SHARE_W-1]}}, share};
 
@@ -254,7 +259,7 @@ module mto_tod #(
       p3_carry_reg <= p3_frac_sum[FRAC_W];
       p3_ns_reg    <= p3_ns_part + p3_step_ns;
       p3_sec_reg   <= step_valid ? step_sec : {SEC_W{1'b0}};
-      p3_gen_reg   <= cfg_gen;
+      p3_gen_reg   <= gen_delay_reg;
       p3_jump_reg  <= step_valid;
 
       // Bring the ns part below one second

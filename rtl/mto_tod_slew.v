@@ -96,12 +96,8 @@ module mto_tod_slew #(
   wire [PSHARE_W-1:0] pend_neg = ~pend_reg[PSHARE_W-1:0] + 1'b1;
 
   always @* begin
-    if (step_valid && pstep_valid) begin
-      pend_next   = pstep_add;
-      pshare_next = {PSHARE_W{1'b0}};
-      pmag_next   = {PSHARE_W{1'b0}};
-    end else if (step_valid) begin
-      pend_next   = 64'sd0;
+    if (step_valid && !pstep_valid) begin
+      pend_next   = pend_reg;
       pshare_next = {PSHARE_W{1'b0}};
       pmag_next   = {PSHARE_W{1'b0}};
     end else if (pstep_valid) begin

@@ -87,7 +87,7 @@ module mto_regs_chk #(
   assert property (@(posedge clk) disable iff (rst) $changed(active) |-> commit_applied);
 
   a_step_with_commit :
-  assert property (@(posedge clk) disable iff (rst) step_valid |-> commit_applied);
+  assert property (@(posedge clk) disable iff (rst) step_valid |-> $past(commit_applied));
 
   // Pending step, formed ahead from banks that must not move in the two
   // cycles before the apply

@@ -83,8 +83,8 @@ module mto_tod_chk #(
   )));
   a_step_clears :
   assert property (step_valid |=> slew_rem == 64'd0);
-  a_step_clears_pstep :
-  assert property (step_valid && !pstep_valid |=> pstep_rem == 64'd0);
+  a_step_keeps_pstep :
+  assert property (step_valid && !pstep_valid |=> pstep_rem == $past(pstep_rem));
 
   // Outputs known
   a_known :

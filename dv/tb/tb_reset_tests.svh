@@ -805,7 +805,7 @@
         if (dut.epoch) last_epoch = cycles;
         if (dut.step_valid) step_cycle = cycles;
       end
-      check(last_epoch == epoch_target && step_cycle == last_epoch + 1, $sformatf(
+      check(last_epoch == epoch_target && step_cycle == last_epoch + 2, $sformatf(
             "step %0d: step_valid in cycle %0d, epoch %0d, target epoch %0d",
             i,
             step_cycle,

@@ -406,6 +406,7 @@ module tb_regs;
   bit              [ 31:0] m_gen;
   bit                      m_applied_pulse;
   bit                      m_step_pulse;
+  bit                      m_step_next;
   bit              [ 47:0] m_snap_sec;
   bit              [ 29:0] m_snap_ns;
   bit              [ 31:0] m_snap_frac;
@@ -511,6 +512,8 @@ module tb_regs;
     logic signed [127:0] o_c;
     logic signed [127:0] s;
     logic signed [127:0] amount;
+    bit          [ 79:0] m_new;
+    bit          [ 79:0] c_old;
     d_rx = sh_field("RX_LAT", "LAT", r) - act_field("RX_LAT", "LAT", r);
     d_tx = sh_field("TX_LAT", "LAT", r) - act_field("TX_LAT", "LAT", r);
     d_asym = longint'($signed(32'(sh_field("ASYM", "ASYM", r)))) -
@@ -518,8 +521,19 @@ module tb_regs;
     o_r = $signed(ofs_ref);
     o_c = $signed(ofs_cand);
     s = floor_half(d_tx - d_rx) - d_asym;
+    m_new = {
+      32'(sh_field("MASTER_ID_HI", "CLOCK_ID_HI")),
+      32'(sh_field("MASTER_ID_LO", "CLOCK_ID_LO")),
+      16'(sh_field("MASTER_PORT", "PORT_NUMBER"))
+    };
+    c_old = {
+      32'(act_field("CAND_MASTER_ID_HI", "CLOCK_ID_HI")),
+      32'(act_field("CAND_MASTER_ID_LO", "CLOCK_ID_LO")),
+      16'(act_field("CAND_MASTER_PORT", "PORT_NUMBER"))
+    };
     e.handover = r != r_old && act_field("CAND_CTRL", "ENABLE") == 1 &&
-        act_field("CAND_CTRL", "PORT") == r && cand_valid && ref_valid;
+        act_field("CAND_CTRL", "PORT") == r && m_new == c_old && sts_ph_ok[r] && cand_valid &&
+        ref_valid;
     if (r == r_old) amount = -s * 65536;
     else if (e.handover) amount = -(s + o_c - o_r) * 65536;
     else amount = 0;
@@ -896,6 +910,7 @@ module tb_regs;
     m_gen           = 0;
     m_applied_pulse = 0;
     m_step_pulse    = 0;
+    m_step_next     = 0;
     m_snap_sec      = 0;
     m_snap_ns       = 0;
     m_snap_frac     = 0;
@@ -1027,7 +1042,8 @@ module tb_regs;
       // Epoch and access effects
       apply           = epoch && m_pending;
       m_applied_pulse = apply;
-      m_step_pulse    = apply && m_step;
+      m_step_pulse    = m_step_next;
+      m_step_next     = apply && m_step;
 
       // Form the pending step from the banks and inputs of the apply cycle
       m_pstep_now     = m_pstep_next;
@@ -1570,14 +1586,16 @@ module tb_regs;
       fork
         pulse_epoch();
         begin
+          bit applied_before = 0;
           repeat (4) begin
             @(posedge clk);
             if (step_valid) begin
-              check(commit_applied, "step_valid with commit_applied");
+              check(applied_before, "step_valid one cycle after commit_applied");
               check(step_sec == {m_sh[addr_of("STEP_SEC_HI")][15:0], m_sh[addr_of("STEP_SEC_LO"
                     )]} && step_ns == m_sh[addr_of("STEP_NS")][29:0] && step_frac == m_sh[addr_of(
                     "STEP_FRAC")][15:0], "staged step amount");
             end
+            applied_before = commit_applied;
           end
         end
       join
@@ -1933,24 +1951,26 @@ module tb_regs;
     sts_ofs        = ofs_cand;
     sts_cand_ofs   = ofs_ref;
     @(posedge clk);
-    check(commit_applied && step_valid == step && commit_handover == e.handover && !pstep_valid,
+    check(commit_applied && !step_valid && commit_handover == e.handover && !pstep_valid,
           $sformatf(
-          "%s: E + 1 commit_applied %b step_valid %b commit_handover %b, expected 1 %b %b",
+          "%s: E + 1 commit_applied %b step_valid %b commit_handover %b, expected 1 0 %b",
           what,
           commit_applied,
           step_valid,
           commit_handover,
-          step,
           e.handover
           ));
     @(posedge clk);
-    check(pstep_valid == e.valid && (!e.valid || pstep_add == e.add) && !commit_handover, $sformatf(
-          "%s: E + 2 pstep_valid %b pstep_add %h, expected %b %h",
+    check(pstep_valid == e.valid && (!e.valid || pstep_add == e.add) && !commit_handover &&
+          step_valid == step, $sformatf(
+          "%s: E + 2 pstep_valid %b pstep_add %h step_valid %b, expected %b %h %b",
           what,
           pstep_valid,
           pstep_add,
+          step_valid,
           e.valid,
-          e.add
+          e.add,
+          step
           ));
     @(posedge clk);
     check(!pstep_valid, $sformatf("%s: pstep_valid lasts one cycle", what));
@@ -1975,6 +1995,7 @@ module tb_regs;
     bit [63:0] big = 64'h0000_7FFF_FFFF_FFFF;
     $display("tb_regs: pending step and handover of a commit");
     clear_status();
+    sts_ph_ok = '1;
     pstep_cases = 0;
 
     // Start from zero latencies and asymmetries, reference 0, candidate off
@@ -2032,7 +2053,13 @@ module tb_regs;
     end
 
     if (P > 1) begin
-      // Qualified switchover, worked by hand
+      // Qualified switchover, worked by hand, with the new master the candidate's
+      write_field("MASTER_ID_HI", "CLOCK_ID_HI", 32'h0011_2233);
+      write_field("MASTER_ID_LO", "CLOCK_ID_LO", 32'h4455_6677);
+      write_field("MASTER_PORT", "PORT_NUMBER", 1);
+      write_field("CAND_MASTER_ID_HI", "CLOCK_ID_HI", 32'h0011_2233);
+      write_field("CAND_MASTER_ID_LO", "CLOCK_ID_LO", 32'h4455_6677);
+      write_field("CAND_MASTER_PORT", "PORT_NUMBER", 1);
       for (int p = 0; p < P; p++) begin
         write_field("RX_LAT", "LAT", 0, p);
         write_field("TX_LAT", "LAT", 0, p);
@@ -2067,6 +2094,16 @@ module tb_regs;
       set_reference(0, 1, 0);
       write_field("REF_PORT", "PORT", 1);
       pstep_case("candidate on the old reference", 1, 1, 64'd400, 64'd1000, 1, 64'd0);
+      set_reference(1, 1, 0);
+      write_field("REF_PORT", "PORT", 0);
+      write_field("MASTER_PORT", "PORT_NUMBER", 2);
+      pstep_case("new master not the candidate's", 1, 1, 64'd400, 64'd1000, 1, 64'd0);
+      write_field("MASTER_PORT", "PORT_NUMBER", 1);
+      set_reference(0, 1, 1);
+      write_field("REF_PORT", "PORT", 1);
+      sts_ph_ok[1] = 1'b0;
+      pstep_case("no valid phase on the new port", 1, 1, 64'd400, 64'd1000, 1, 64'd0);
+      sts_ph_ok[1] = 1'b1;
       if (P > 2) begin
         set_reference(1, 1, 2);
         write_field("REF_PORT", "PORT", 0);
@@ -2110,6 +2147,8 @@ module tb_regs;
         if ($urandom_range(0, 1)) write_field("ASYM", "ASYM", $urandom, c);
         cand_valid = $urandom_range(0, 3) != 0;
         ref_valid  = $urandom_range(0, 3) != 0;
+        sts_ph_ok  = ~P'($urandom_range(0, 3) == 0 ? 1 << c : 0);
+        write_field("MASTER_PORT", "PORT_NUMBER", $urandom_range(0, 7) == 0 ? 2 : 1);
         pstep_case($sformatf("random switchover %0d", n), cand_valid, ref_valid, random_offset(),
                    random_offset(), 0, 0, n % 7 == 0);
       end

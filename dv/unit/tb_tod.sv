@@ -25,7 +25,7 @@ module tb_tod;
   localparam int LAT_PSTEP = 4;
   localparam int LAT_MOVE = 10;
   localparam int LAT_STEP = 5;
-  localparam int LAT_GEN = 5;
+  localparam int LAT_GEN = 6;
   localparam int START = 3;
 
   logic clk = 0;
@@ -135,6 +135,8 @@ module tb_tod;
 
   logic signed [127:0] lead_hist[HBUF];
   logic [7:0] gen_hist[HBUF];
+  bit gen_ahead = 0;
+  bit cancel_pend = 0;
   bit jump_hist[HBUF];
   logic signed [127:0] lead;
   logic signed [127:0] trim_active;
@@ -335,7 +337,6 @@ module tb_tod;
   task automatic request_pstep(input logic [63:0] amount);
     pstep_valid = 1;
     pstep_add   = amount;
-    if (!step_valid) cfg_gen = cfg_gen + 1;
   endtask
 
   // Set up a step by a signed amount in 2^-48 ns, in the register format
@@ -352,7 +353,6 @@ module tb_tod;
     step_sec = 48'(s);
     step_ns = 30'(sub / NS_UNIT);
     step_frac = 16'((sub % NS_UNIT) >> 32);
-    cfg_gen = cfg_gen + 1;
   endtask
 
   function automatic logic signed [127:0] step_value();
@@ -684,14 +684,16 @@ module tb_tod;
         4000: cfg_slew_max = 32'h0000_0100;
         9000: cfg_slew_max = 32'hFFFF_FFFF;
         10000: begin
-          $display("tb_tod: pending step of -100 us, cleared by the next step");
+          $display("tb_tod: pending step of -100 us, kept across the next step");
           next_pstep   = 10000;
           pstep_amount = -(64'd100000 << 32);
         end
         11000: begin
-          $display("tb_tod: step to 5 s");
+          $display("tb_tod: step to 5 s, cancelling the pending step in the same commit");
           next_step   = 11001;
           step_amount = 128'sd5 * SEC_UNIT - lead - 128'sd6 * PERIOD;
+          next_pstep  = 11001;
+          cancel_pend = 1;
         end
         12000: begin
           $display("tb_tod: step back across a second boundary");
@@ -771,8 +773,22 @@ module tb_tod;
         end
         default: ;
       endcase
-      if (cycle == next_step) request_step(step_amount);
-      if (cycle == next_pstep) request_pstep(pstep_amount);
+      // Raise the generation one cycle ahead of its step, as the commit does
+      if ((cycle == next_step || cycle == next_pstep) && !gen_ahead) begin
+        if (cycle == next_step) next_step++;
+        if (cycle == next_pstep) next_pstep++;
+        cfg_gen   = cfg_gen + 1;
+        gen_ahead = 1;
+      end else begin
+        if (cycle == next_step) request_step(step_amount);
+        if (cycle == next_pstep) request_pstep(cancel_pend ? -pend : pstep_amount);
+        if (cycle == next_pstep) cancel_pend = 0;
+        if (cycle == next_step || cycle == next_pstep) gen_ahead = 0;
+        if (!gen_ahead && (cycle + 1 == next_step || cycle + 1 == next_pstep)) begin
+          cfg_gen   = cfg_gen + 1;
+          gen_ahead = 1;
+        end
+      end
 
       // ---------------- model update to the next cycle
       if (trim_valid) begin
@@ -817,14 +833,10 @@ module tb_tod;
 
       // Pending share for the next cycle
       pcap = pend_cap_of(cfg_slew_max);
-      if (step_valid && pstep_valid) begin
-        pend = pstep_add;
-        pshare_hist[(cycle+1)%HBUF] = 0;
-        both_commands++;
-      end else if (step_valid) begin
-        pend = 0;
+      if (step_valid && !pstep_valid) begin
         pshare_hist[(cycle+1)%HBUF] = 0;
       end else if (pstep_valid) begin
+        if (step_valid) both_commands++;
         tod_now = sext64(pend) + sext64(pstep_add);
         if (tod_now > 128'sh7FFF_FFFF_FFFF_FFFF) pend = 64'sh7FFF_FFFF_FFFF_FFFF;
         else if (tod_now < -(128'sd1 <<< 63)) pend = 64'sh8000_0000_0000_0000;
