@@ -3,23 +3,25 @@
 `include "mto_defs.vh"
 
 module mto_ddmtd_merge (
-    input  wire                   clk,
-    input  wire                   rst,
-    input  wire [`MTO_CCNT_W-1:0] count,
-    input  wire                   s_sfd_valid,
-    input  wire [`MTO_CCNT_W-1:0] s_sfd_cnt_rise,
-    input  wire [`MTO_CCNT_W-1:0] s_sfd_cnt_fall,
-    input  wire [            3:0] s_sfd_tag,
-    input  wire [           47:0] phase,
-    input  wire [           39:0] rate,
-    input  wire                   phase_ok,
-    input  wire [  `MTO_TS_W-1:0] hist_tod,
-    input  wire [ `MTO_GEN_W-1:0] hist_gen,
-    output wire                   m_mts_valid,
-    output wire [  `MTO_TS_W-1:0] m_mts_ts,
-    output wire [ `MTO_GEN_W-1:0] m_mts_gen,
-    output wire                   m_mts_coarse,
-    output wire [            3:0] m_mts_tag
+    input  wire                    clk,
+    input  wire                    rst,
+    input  wire [ `MTO_CCNT_W-1:0] count,
+    input  wire                    s_sfd_valid,
+    input  wire [ `MTO_CCNT_W-1:0] s_sfd_cnt_rise,
+    input  wire [ `MTO_CCNT_W-1:0] s_sfd_cnt_fall,
+    input  wire [             3:0] s_sfd_tag,
+    input  wire [            47:0] phase,
+    input  wire [            39:0] rate,
+    input  wire                    phase_ok,
+    input  wire [   `MTO_TS_W-1:0] hist_tod,
+    input  wire [  `MTO_GEN_W-1:0] hist_gen,
+    input  wire [`MTO_PSTEP_W-1:0] hist_pstep,
+    output wire                    m_mts_valid,
+    output wire [   `MTO_TS_W-1:0] m_mts_ts,
+    output wire [  `MTO_GEN_W-1:0] m_mts_gen,
+    output wire [`MTO_PSTEP_W-1:0] m_mts_pstep,
+    output wire                    m_mts_coarse,
+    output wire [             3:0] m_mts_tag
 );
 
   localparam CW = `MTO_CCNT_W;
@@ -51,11 +53,13 @@ module mto_ddmtd_merge (
   reg [31:0] back_reg;
   reg [`MTO_TS_W-1:0] hist_tod_reg;
   reg [`MTO_GEN_W-1:0] hist_gen_reg;
+  reg [`MTO_PSTEP_W-1:0] hist_pstep_reg;
 
   always @(posedge clk) begin
-    back_reg     <= phase_back[47:16];
-    hist_tod_reg <= hist_tod;
-    hist_gen_reg <= hist_gen;
+    back_reg       <= phase_back[47:16];
+    hist_tod_reg   <= hist_tod;
+    hist_gen_reg   <= hist_gen;
+    hist_pstep_reg <= hist_pstep;
   end
 
   reg     [SLOTS-1:0] slot_valid_reg;
@@ -112,12 +116,13 @@ module mto_ddmtd_merge (
   end
 
   // Stage 1: phase and TOD of cycle m
-  reg                  s1_valid_reg;
-  reg [          31:0] s1_phase_reg;
-  reg [ `MTO_TS_W-1:0] s1_tod_reg;
-  reg [`MTO_GEN_W-1:0] s1_gen_reg;
-  reg [           3:0] s1_tag_reg;
-  reg                  s1_coarse_reg;
+  reg                    s1_valid_reg;
+  reg [            31:0] s1_phase_reg;
+  reg [   `MTO_TS_W-1:0] s1_tod_reg;
+  reg [  `MTO_GEN_W-1:0] s1_gen_reg;
+  reg [`MTO_PSTEP_W-1:0] s1_pstep_reg;
+  reg [             3:0] s1_tag_reg;
+  reg                    s1_coarse_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -128,18 +133,20 @@ module mto_ddmtd_merge (
     s1_phase_reg  <= hit_phase;
     s1_tod_reg    <= hist_tod_reg;
     s1_gen_reg    <= hist_gen_reg;
+    s1_pstep_reg  <= hist_pstep_reg;
     s1_tag_reg    <= slot_tag_reg[hit_index];
     s1_coarse_reg <= (hit_class == C_COARSE) || !phase_ok;
   end
 
   // Stage 2: phase x T, split in two halves
-  reg                  s2_valid_reg;
-  reg [          41:0] s2_prod_hi_reg;
-  reg [          41:0] s2_prod_lo_reg;
-  reg [ `MTO_TS_W-1:0] s2_tod_reg;
-  reg [`MTO_GEN_W-1:0] s2_gen_reg;
-  reg [           3:0] s2_tag_reg;
-  reg                  s2_coarse_reg;
+  reg                    s2_valid_reg;
+  reg [            41:0] s2_prod_hi_reg;
+  reg [            41:0] s2_prod_lo_reg;
+  reg [   `MTO_TS_W-1:0] s2_tod_reg;
+  reg [  `MTO_GEN_W-1:0] s2_gen_reg;
+  reg [`MTO_PSTEP_W-1:0] s2_pstep_reg;
+  reg [             3:0] s2_tag_reg;
+  reg                    s2_coarse_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -151,21 +158,23 @@ module mto_ddmtd_merge (
     s2_prod_lo_reg <= s1_phase_reg[15:0] * T_MULT;
     s2_tod_reg     <= s1_tod_reg;
     s2_gen_reg     <= s1_gen_reg;
+    s2_pstep_reg   <= s1_pstep_reg;
     s2_tag_reg     <= s1_tag_reg;
     s2_coarse_reg  <= s1_coarse_reg;
   end
 
   // Stage 3: sum the halves, keep 2^-16 ns
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [          57:0] prod_sum = {s2_prod_hi_reg, 16'd0} + {16'd0, s2_prod_lo_reg};
+  wire [            57:0] prod_sum = {s2_prod_hi_reg, 16'd0} + {16'd0, s2_prod_lo_reg};
   /* verilator lint_on UNUSEDSIGNAL */
 
-  reg                   s3_valid_reg;
-  reg  [          17:0] s3_offset_reg;
-  reg  [ `MTO_TS_W-1:0] s3_tod_reg;
-  reg  [`MTO_GEN_W-1:0] s3_gen_reg;
-  reg  [           3:0] s3_tag_reg;
-  reg                   s3_coarse_reg;
+  reg                     s3_valid_reg;
+  reg  [            17:0] s3_offset_reg;
+  reg  [   `MTO_TS_W-1:0] s3_tod_reg;
+  reg  [  `MTO_GEN_W-1:0] s3_gen_reg;
+  reg  [`MTO_PSTEP_W-1:0] s3_pstep_reg;
+  reg  [             3:0] s3_tag_reg;
+  reg                     s3_coarse_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -176,6 +185,7 @@ module mto_ddmtd_merge (
     s3_offset_reg <= prod_sum[57:40];
     s3_tod_reg    <= s2_tod_reg;
     s3_gen_reg    <= s2_gen_reg;
+    s3_pstep_reg  <= s2_pstep_reg;
     s3_tag_reg    <= s2_tag_reg;
     s3_coarse_reg <= s2_coarse_reg;
   end
@@ -190,6 +200,7 @@ module mto_ddmtd_merge (
   reg [15:0] s4_frac_reg;
   reg [`MTO_SEC_W-1:0] s4_sec_reg;
   reg [`MTO_GEN_W-1:0] s4_gen_reg;
+  reg [`MTO_PSTEP_W-1:0] s4_pstep_reg;
   reg [3:0] s4_tag_reg;
   reg s4_coarse_reg;
 
@@ -203,19 +214,21 @@ module mto_ddmtd_merge (
     s4_frac_reg   <= frac_sum[15:0];
     s4_sec_reg    <= s3_tod_reg[`MTO_TS_SEC];
     s4_gen_reg    <= s3_gen_reg;
+    s4_pstep_reg  <= s3_pstep_reg;
     s4_tag_reg    <= s3_tag_reg;
     s4_coarse_reg <= s3_coarse_reg;
   end
 
   // Stage 5: wrap the nanoseconds into the seconds
-  wire                  ns_wrap = s4_ns_reg >= NS_WRAP;
-  wire [          29:0] ns_out = ns_wrap ? s4_ns_reg[29:0] - NS_WRAP[29:0] : s4_ns_reg[29:0];
+  wire                    ns_wrap = s4_ns_reg >= NS_WRAP;
+  wire [            29:0] ns_out = ns_wrap ? s4_ns_reg[29:0] - NS_WRAP[29:0] : s4_ns_reg[29:0];
 
-  reg                   out_valid_reg;
-  reg  [ `MTO_TS_W-1:0] out_ts_reg;
-  reg  [`MTO_GEN_W-1:0] out_gen_reg;
-  reg  [           3:0] out_tag_reg;
-  reg                   out_coarse_reg;
+  reg                     out_valid_reg;
+  reg  [   `MTO_TS_W-1:0] out_ts_reg;
+  reg  [  `MTO_GEN_W-1:0] out_gen_reg;
+  reg  [`MTO_PSTEP_W-1:0] out_pstep_reg;
+  reg  [             3:0] out_tag_reg;
+  reg                     out_coarse_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -225,6 +238,7 @@ module mto_ddmtd_merge (
     end
     out_ts_reg     <= {s4_sec_reg + {47'd0, ns_wrap}, ns_out, s4_frac_reg};
     out_gen_reg    <= s4_gen_reg;
+    out_pstep_reg  <= s4_pstep_reg;
     out_tag_reg    <= s4_tag_reg;
     out_coarse_reg <= s4_coarse_reg;
   end
@@ -232,6 +246,7 @@ module mto_ddmtd_merge (
   assign m_mts_valid  = out_valid_reg;
   assign m_mts_ts     = out_ts_reg;
   assign m_mts_gen    = out_gen_reg;
+  assign m_mts_pstep  = out_pstep_reg;
   assign m_mts_coarse = out_coarse_reg;
   assign m_mts_tag    = out_tag_reg;
 
