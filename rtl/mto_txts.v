@@ -5,24 +5,25 @@
 module mto_txts #(
     parameter TS_FIFO_DEPTH = 16
 ) (
-    input  wire                   clk,
-    input  wire                   rst,
-    input  wire [           63:0] s_tx_data,
-    input  wire [            7:0] s_tx_ctrl,
-    output wire [           63:0] m_tx_data,
-    output wire [            7:0] m_tx_ctrl,
-    input  wire [  `MTO_TS_W-1:0] tod_la,
-    input  wire [ `MTO_GEN_W-1:0] tod_la_gen,
-    input  wire [           31:0] cfg_tx_lat,
-    input  wire [ `MTO_GEN_W-1:0] cfg_gen,
-    input  wire                   cfg_one_step_en,
-    input  wire                   cfg_one_step_norec,
-    output wire                   m_rec_valid,
-    output wire [ `MTO_TXR_W-1:0] m_rec,
-    input  wire                   fifo_pop,
-    output wire [`MTO_HREC_W-1:0] fifo_data,
-    output wire [            6:0] fifo_level,
-    output wire [            3:0] cnt_inc
+    input  wire                    clk,
+    input  wire                    rst,
+    input  wire [            63:0] s_tx_data,
+    input  wire [             7:0] s_tx_ctrl,
+    output wire [            63:0] m_tx_data,
+    output wire [             7:0] m_tx_ctrl,
+    input  wire [   `MTO_TS_W-1:0] tod_la,
+    input  wire [  `MTO_GEN_W-1:0] tod_la_gen,
+    input  wire [`MTO_PSTEP_W-1:0] tod_la_pstep,
+    input  wire [            31:0] cfg_tx_lat,
+    input  wire [  `MTO_GEN_W-1:0] cfg_gen,
+    input  wire                    cfg_one_step_en,
+    input  wire                    cfg_one_step_norec,
+    output wire                    m_rec_valid,
+    output wire [  `MTO_TXR_W-1:0] m_rec,
+    input  wire                    fifo_pop,
+    output wire [ `MTO_HREC_W-1:0] fifo_data,
+    output wire [             6:0] fifo_level,
+    output wire [             3:0] cnt_inc
 );
 
   localparam NSF_W = `MTO_NS_W + `MTO_TFRAC_W;
@@ -30,6 +31,9 @@ module mto_txts #(
   localparam [NSF_W:0] SECOND = 47'd1_000_000_000 << `MTO_TFRAC_W;
   localparam [OFS_W-1:0] LANE4_OFS = {{(OFS_W - 17) {1'b0}}, `MTO_LANE4_OFS};
   localparam SLOTS = 2;
+  localparam [1:0] SLOTS_FULL = 2'd2;
+  localparam NUM_W = 2;
+  localparam NUMS = 1 << NUM_W;
 
   // Parse the input word
   wire                  sof;
@@ -65,33 +69,40 @@ module mto_txts #(
       .m_one_step_off(one_step_off)
   );
 
-  // Allocate a frame slot at SOF and release it at EOF
-  reg  [0:0] slot_wr_reg;
-  reg  [1:0] pend_reg;
-  wire       pend_any = (pend_reg != 2'd0);
-  wire [0:0] slot_rd = slot_wr_reg - pend_reg[0];
-  reg  [0:0] slot_wr_next;
-  reg  [1:0] pend_next;
+  // Number the open frames and give a frame a slot at SOF if one is free.
+  // Up to three frames can be open, and a frame that finds both slots held
+  // gets none, so that no slot is taken from a frame that has not ended.
+  reg  [NUM_W-1:0] sof_num_reg;
+  reg  [NUM_W-1:0] eof_num_reg;
+  reg  [ NUMS-1:0] held_reg;
+  reg  [      0:0] slot_wr_reg;
+  reg  [      0:0] slot_rd_reg;
+  reg  [      1:0] slot_cnt_reg;
 
-  always @* begin
-    slot_wr_next = slot_wr_reg + sof;
-    pend_next    = pend_reg;
-    if (sof && !(eof && pend_any)) begin
-      // Drop the oldest slot when both are taken. A frame whose end was lost
-      // must not shift the pairing of the frames after it.
-      if (pend_reg != 2'd2) pend_next = pend_reg + 2'd1;
-    end else if (!sof && eof && pend_any) begin
-      pend_next = pend_reg - 2'd1;
-    end
-  end
+  wire             open_any = (sof_num_reg != eof_num_reg);
+  wire             eof_held = held_reg[eof_num_reg];
+  wire             release_slot = eof && open_any && eof_held;
+  wire             grant = sof && ((slot_cnt_reg != SLOTS_FULL) || release_slot);
 
   always @(posedge clk) begin
     if (rst) begin
-      slot_wr_reg <= 1'b0;
-      pend_reg    <= 2'd0;
+      sof_num_reg  <= {NUM_W{1'b0}};
+      eof_num_reg  <= {NUM_W{1'b0}};
+      held_reg     <= {NUMS{1'b0}};
+      slot_wr_reg  <= 1'b0;
+      slot_rd_reg  <= 1'b0;
+      slot_cnt_reg <= 2'd0;
     end else begin
-      slot_wr_reg <= slot_wr_next;
-      pend_reg    <= pend_next;
+      if (sof) begin
+        sof_num_reg           <= sof_num_reg + 1'b1;
+        held_reg[sof_num_reg] <= grant;
+      end
+      if (eof && open_any) begin
+        eof_num_reg <= eof_num_reg + 1'b1;
+      end
+      slot_wr_reg  <= slot_wr_reg + grant;
+      slot_rd_reg  <= slot_rd_reg + release_slot;
+      slot_cnt_reg <= slot_cnt_reg + {1'b0, grant} - {1'b0, release_slot};
     end
   end
 
@@ -100,6 +111,7 @@ module mto_txts #(
   reg [0:0] cap_slot_reg;
   reg [`MTO_TS_W-1:0] cap_ts_reg;
   reg [`MTO_GEN_W-1:0] cap_gen_reg;
+  reg [`MTO_PSTEP_W-1:0] cap_pstep_reg;
   reg [`MTO_GEN_W-1:0] cap_cfg_gen_reg;
   reg [OFS_W-1:0] cap_ofs_reg;
   wire [OFS_W-1:0] cap_ofs_next = {1'b0, cfg_tx_lat} + ((sof_lane == 3'd4) ? LANE4_OFS : {OFS_W{1'b0}});
@@ -108,11 +120,12 @@ module mto_txts #(
     if (rst) begin
       cap_valid_reg <= 1'b0;
     end else begin
-      cap_valid_reg <= sof;
+      cap_valid_reg <= grant;
     end
     cap_slot_reg    <= slot_wr_reg;
     cap_ts_reg      <= tod_la;
     cap_gen_reg     <= tod_la_gen;
+    cap_pstep_reg   <= tod_la_pstep;
     cap_cfg_gen_reg <= cfg_gen;
     cap_ofs_reg     <= cap_ofs_next;
   end
@@ -124,6 +137,7 @@ module mto_txts #(
   reg [`MTO_SEC_W-1:0] sum_sec_inc_reg;
   reg [NSF_W:0] sum_nsf_reg;
   reg [`MTO_GEN_W-1:0] sum_gen_reg;
+  reg [`MTO_PSTEP_W-1:0] sum_pstep_reg;
   reg [`MTO_GEN_W-1:0] sum_cfg_gen_reg;
   wire [NSF_W:0] sum_nsf_next = {1'b0, cap_ts_reg[`MTO_TS_NS], cap_ts_reg[`MTO_TS_FRAC]} +
       {{(NSF_W + 1 - OFS_W) {1'b0}}, cap_ofs_reg};
@@ -139,6 +153,7 @@ module mto_txts #(
     sum_sec_inc_reg <= cap_ts_reg[`MTO_TS_SEC] + 1'b1;
     sum_nsf_reg     <= sum_nsf_next;
     sum_gen_reg     <= cap_gen_reg;
+    sum_pstep_reg   <= cap_pstep_reg;
     sum_cfg_gen_reg <= cap_cfg_gen_reg;
   end
 
@@ -150,12 +165,14 @@ module mto_txts #(
 
   reg [`MTO_TS_W-1:0] slot_ts_reg[0:SLOTS-1];
   reg [`MTO_GEN_W-1:0] slot_gen_reg[0:SLOTS-1];
+  reg [`MTO_PSTEP_W-1:0] slot_pstep_reg[0:SLOTS-1];
   reg [`MTO_GEN_W-1:0] slot_cfg_gen_reg[0:SLOTS-1];
 
   always @(posedge clk) begin
     if (sum_valid_reg) begin
       slot_ts_reg[sum_slot_reg]      <= wrap_ts;
       slot_gen_reg[sum_slot_reg]     <= sum_gen_reg;
+      slot_pstep_reg[sum_slot_reg]   <= sum_pstep_reg;
       slot_cfg_gen_reg[sum_slot_reg] <= sum_cfg_gen_reg;
     end
   end
@@ -174,7 +191,7 @@ module mto_txts #(
       .s_one_step_off (one_step_off),
       .s_one_step_corr(msg[`MTO_PR_CORR]),
       .s_ts           (slot_ts_reg[slot_wr_reg-1'b1]),
-      .cfg_one_step_en(cfg_one_step_en),
+      .cfg_one_step_en(cfg_one_step_en && grant),
       .m_data         (m_tx_data),
       .m_ctrl         (m_tx_ctrl),
       .m_commit       (commit)
@@ -194,7 +211,7 @@ module mto_txts #(
     if (rst) begin
       slot_quiet_reg <= {SLOTS{1'b0}};
     end else begin
-      if (sof) begin
+      if (grant) begin
         slot_quiet_reg[slot_wr_reg] <= 1'b0;
       end
       if (commit) begin
@@ -207,10 +224,10 @@ module mto_txts #(
   reg rec_valid_reg;
   reg [`MTO_TXR_W-1:0] rec_reg;
   reg bad_reg;
-  wire rec_valid_next = eof && pend_any && (status == `MTO_PST_OK) && event_msg &&
-      !slot_quiet_reg[slot_rd];
+  wire rec_valid_next = release_slot && (status == `MTO_PST_OK) && event_msg &&
+      !slot_quiet_reg[slot_rd_reg];
   wire bad_next = eof && ((status == `MTO_PST_BAD_FCS) || (status == `MTO_PST_ABORT) ||
-      (status == `MTO_PST_RUNT) || (status == `MTO_PST_MALFORMED));
+      (status == `MTO_PST_RUNT) || (status == `MTO_PST_MALFORMED) || (open_any && !eof_held));
 
   always @(posedge clk) begin
     if (rst) begin
@@ -224,9 +241,10 @@ module mto_txts #(
       rec_reg[`MTO_TXR_MSG_TYPE] <= msg[`MTO_PR_MSG_TYPE];
       rec_reg[`MTO_TXR_DOMAIN]   <= msg[`MTO_PR_DOMAIN];
       rec_reg[`MTO_TXR_SEQ_ID]   <= msg[`MTO_PR_SEQ_ID];
-      rec_reg[`MTO_TXR_TS]       <= slot_ts_reg[slot_rd];
-      rec_reg[`MTO_TXR_GEN]      <= slot_gen_reg[slot_rd];
-      rec_reg[`MTO_TXR_CFG_GEN]  <= slot_cfg_gen_reg[slot_rd];
+      rec_reg[`MTO_TXR_TS]       <= slot_ts_reg[slot_rd_reg];
+      rec_reg[`MTO_TXR_GEN]      <= slot_gen_reg[slot_rd_reg];
+      rec_reg[`MTO_TXR_CFG_GEN]  <= slot_cfg_gen_reg[slot_rd_reg];
+      rec_reg[`MTO_TXR_PSTEP]    <= slot_pstep_reg[slot_rd_reg];
     end
   end
 

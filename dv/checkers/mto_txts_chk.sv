@@ -3,27 +3,61 @@
 `include "mto_defs.vh"
 
 module mto_txts_chk (
-    input logic                  clk,
-    input logic                  rst,
-    input logic [           1:0] pend_reg,
-    input logic                  sof,
-    input logic [           2:0] sof_lane,
-    input logic                  m_rec_valid,
-    input logic [`MTO_TXR_W-1:0] m_rec,
-    input logic [ `MTO_TS_W-1:0] wrap_ts,
-    input logic                  sum_valid_reg,
-    input logic                  commit,
-    input logic                  norec_reg,
-    input logic                  eof,
-    input logic [`MTO_PST_W-1:0] status,
-    input logic                  event_msg,
-    input logic                  rec_valid_next,
-    input logic [           1:0] slot_quiet_reg
+    input logic                    clk,
+    input logic                    rst,
+    input logic [             1:0] sof_num_reg,
+    input logic [             1:0] eof_num_reg,
+    input logic [             3:0] held_reg,
+    input logic [             1:0] slot_cnt_reg,
+    input logic                    grant,
+    input logic                    release_slot,
+    input logic                    sof,
+    input logic [             2:0] sof_lane,
+    input logic [  `MTO_GEN_W-1:0] tod_la_gen,
+    input logic [`MTO_PSTEP_W-1:0] tod_la_pstep,
+    input logic                    m_rec_valid,
+    input logic [  `MTO_TXR_W-1:0] m_rec,
+    input logic [   `MTO_TS_W-1:0] wrap_ts,
+    input logic                    sum_valid_reg,
+    input logic                    commit,
+    input logic                    norec_reg,
+    input logic                    eof,
+    input logic [  `MTO_PST_W-1:0] status,
+    input logic                    event_msg,
+    input logic                    rec_valid_next,
+    input logic                    bad_next,
+    input logic [             1:0] slot_quiet_reg
 );
 
-  // Open frames never exceed the two slots
-  a_pend_range :
-  assert property (@(posedge clk) disable iff (rst) pend_reg <= 2'd2);
+  logic [1:0] open_cnt;
+  logic [1:0] held_open;
+  assign open_cnt = sof_num_reg - eof_num_reg;
+
+  always_comb begin
+    held_open = 2'd0;
+    for (int k = 0; k < 3; k++) begin
+      if (k < int'(open_cnt)) held_open += 2'(held_reg[2'(eof_num_reg+2'(k))]);
+    end
+  end
+
+  // The parser ends every frame at its first control character, so at most
+  // three frames are open and every end belongs to an open frame
+  a_open_bound :
+  assert property (@(posedge clk) disable iff (rst) !(sof && !eof && open_cnt == 2'd3))
+  else $error("fourth frame opened");
+
+  a_eof_open :
+  assert property (@(posedge clk) disable iff (rst) eof |-> (open_cnt != 2'd0))
+  else $error("frame end with no open frame");
+
+  // Slots are held by open frames only, at most two
+  a_slot_count :
+  assert property (@(posedge clk) disable iff (rst) slot_cnt_reg == held_open && slot_cnt_reg <= 2'd2)
+  else $error("slot count %0d, held by open frames %0d", slot_cnt_reg, held_open);
+
+  a_grant_free :
+  assert property (@(posedge clk) disable iff (rst)
+      grant |-> (slot_cnt_reg != 2'd2 || release_slot));
 
   a_sof_lane :
   assert property (@(posedge clk) disable iff (rst) sof |-> (sof_lane == 3'd0 || sof_lane == 3'd4));
@@ -40,9 +74,51 @@ module mto_txts_chk (
   assert property (@(posedge clk) disable iff (rst)
       m_rec_valid |-> (rec_ts[`MTO_TS_NS] < 30'd1_000_000_000));
 
-  // The edited frame is still open when its commit marks the slot
-  a_commit_before_eof :
-  assert property (@(posedge clk) disable iff (rst) commit |-> (pend_reg != 2'd0));
+  // Keep the generation and pending step of every frame by its own count of
+  // starts and ends, and compare each record with those of its frame
+  logic [7:0] sof_cnt;
+  logic [7:0] eof_cnt;
+  logic [7:0] rec_frame;
+  logic [`MTO_GEN_W-1:0] frame_gen[256];
+  logic [`MTO_PSTEP_W-1:0] frame_pstep[256];
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      sof_cnt <= '0;
+      eof_cnt <= '0;
+    end else begin
+      sof_cnt <= sof_cnt + 8'(sof);
+      eof_cnt <= eof_cnt + 8'(eof);
+    end
+    if (sof) begin
+      frame_gen[sof_cnt]   <= tod_la_gen;
+      frame_pstep[sof_cnt] <= tod_la_pstep;
+    end
+    if (rec_valid_next) rec_frame <= eof_cnt;
+  end
+
+  a_rec_own_frame :
+  assert property (@(posedge clk) disable iff (rst) m_rec_valid && !$past(
+      rst
+  ) |-> (m_rec[`MTO_TXR_GEN] == frame_gen[rec_frame] &&
+         m_rec[`MTO_TXR_PSTEP] == frame_pstep[rec_frame]))
+  else $error("record of frame %0d carries another frame's generation or pending step", rec_frame);
+
+  // Records come only from frames holding a slot, and a frame without one is
+  // counted as bad
+  a_rec_held :
+  assert property (@(posedge clk) disable iff (rst) rec_valid_next |-> release_slot);
+
+  a_unheld_counted :
+  assert property (@(posedge clk) disable iff (rst)
+      (eof && open_cnt != 2'd0 && !held_reg[eof_num_reg]) |-> bad_next)
+  else $error("frame without a slot not counted as bad");
+
+  // Only the newest frame can be edited, and only when it holds a slot
+  a_commit_held :
+  assert property (@(posedge clk) disable iff (rst)
+      commit |-> (open_cnt != 2'd0) && held_reg[2'(sof_num_reg-2'd1)])
+  else $error("commit for a frame without a slot");
 
   // Only a commit with records switched off silences a slot
   for (genvar k = 0; k < 2; k++) begin : g_quiet
@@ -59,6 +135,12 @@ module mto_txts_chk (
   c_record_suppressed :
   cover property (@(posedge clk) disable iff (rst)
       eof && status == `MTO_PST_OK && event_msg && !rec_valid_next);
+
+  c_no_slot :
+  cover property (@(posedge clk) disable iff (rst) sof && !grant);
+
+  c_three_open :
+  cover property (@(posedge clk) disable iff (rst) open_cnt == 2'd3);
 
 endmodule
 
@@ -216,9 +298,16 @@ endmodule
 bind mto_txts mto_txts_chk u_txts_chk (
     .clk           (clk),
     .rst           (rst),
-    .pend_reg      (pend_reg),
+    .sof_num_reg   (sof_num_reg),
+    .eof_num_reg   (eof_num_reg),
+    .held_reg      (held_reg),
+    .slot_cnt_reg  (slot_cnt_reg),
+    .grant         (grant),
+    .release_slot  (release_slot),
     .sof           (sof),
     .sof_lane      (sof_lane),
+    .tod_la_gen    (tod_la_gen),
+    .tod_la_pstep  (tod_la_pstep),
     .m_rec_valid   (m_rec_valid),
     .m_rec         (m_rec),
     .wrap_ts       (wrap_ts),
@@ -229,6 +318,7 @@ bind mto_txts mto_txts_chk u_txts_chk (
     .status        (status),
     .event_msg     (event_msg),
     .rec_valid_next(rec_valid_next),
+    .bad_next      (bad_next),
     .slot_quiet_reg(slot_quiet_reg)
 );
 

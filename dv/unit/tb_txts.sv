@@ -69,26 +69,28 @@ module tb_txts;
     logic [93:0] ts;
     logic [7:0]  gen;
     logic [7:0]  cfg_gen;
+    logic [47:0] pstep;
   } rec_t;
 
-  logic                   clk = 1'b0;
-  logic                   rst;
-  logic [           63:0] s_tx_data;
-  logic [            7:0] s_tx_ctrl;
-  wire  [           63:0] m_tx_data;
-  wire  [            7:0] m_tx_ctrl;
-  logic [  `MTO_TS_W-1:0] tod_la;
-  logic [ `MTO_GEN_W-1:0] tod_la_gen;
-  logic [           31:0] cfg_tx_lat;
-  logic [ `MTO_GEN_W-1:0] cfg_gen;
-  logic                   cfg_one_step_en;
-  logic                   cfg_one_step_norec;
-  wire                    m_rec_valid;
-  wire  [ `MTO_TXR_W-1:0] m_rec;
-  logic                   fifo_pop;
-  wire  [`MTO_HREC_W-1:0] fifo_data;
-  wire  [            6:0] fifo_level;
-  wire  [            3:0] cnt_inc;
+  logic                    clk = 1'b0;
+  logic                    rst;
+  logic [            63:0] s_tx_data;
+  logic [             7:0] s_tx_ctrl;
+  wire  [            63:0] m_tx_data;
+  wire  [             7:0] m_tx_ctrl;
+  logic [   `MTO_TS_W-1:0] tod_la;
+  logic [  `MTO_GEN_W-1:0] tod_la_gen;
+  logic [`MTO_PSTEP_W-1:0] tod_la_pstep;
+  logic [            31:0] cfg_tx_lat;
+  logic [  `MTO_GEN_W-1:0] cfg_gen;
+  logic                    cfg_one_step_en;
+  logic                    cfg_one_step_norec;
+  wire                     m_rec_valid;
+  wire  [  `MTO_TXR_W-1:0] m_rec;
+  logic                    fifo_pop;
+  wire  [ `MTO_HREC_W-1:0] fifo_data;
+  wire  [             6:0] fifo_level;
+  wire  [             3:0] cnt_inc;
 
   always #1280 clk = ~clk;
 
@@ -139,6 +141,9 @@ module tb_txts;
   int edited = 0;
   int edited_kind[string];
   int quiet_frames = 0;
+  int out_frames = 0;
+  int other_frames = 0;
+  int no_slot_event = 0;
   int unedited_cand = 0;
   int edit_carry = 0;
   int edit_roll = 0;
@@ -181,6 +186,7 @@ module tb_txts;
       .m_tx_ctrl         (m_tx_ctrl),
       .tod_la            (tod_la),
       .tod_la_gen        (tod_la_gen),
+      .tod_la_pstep      (tod_la_pstep),
       .cfg_tx_lat        (cfg_tx_lat),
       .cfg_gen           (cfg_gen),
       .cfg_one_step_en   (cfg_one_step_en),
@@ -222,6 +228,12 @@ module tb_txts;
 
   function automatic logic [7:0] gen_of(input longint n);
     return 8'(n / 1300 + 7);
+  endfunction
+
+  // Pending step that comes with TOD(n), a new value every cycle of either sign
+  function automatic logic [47:0] pstep_of(input longint n);
+    logic [63:0] mix = 64'(n) * 64'h9E37_79B9_7F4A_7C15;
+    return mix[63:16];
   endfunction
 
   function automatic logic [93:0] ts_add(input logic [93:0] t, input longint ofs);
@@ -452,6 +464,7 @@ module tb_txts;
   logic [8:0] lanes[$];
   int ipg_idles = 11;
   frame_t frames_in[$];
+  bit gen_term_q[$];
 
   function automatic void add_idles(input int n);
     repeat (n) lanes.push_back({1'b1, `MTO_XGMII_IDLE});
@@ -470,6 +483,145 @@ module tb_txts;
     lanes.push_back({1'b1, `MTO_XGMII_TERM});
     add_idles(ipg_idles);
     frames_in.push_back(fr);
+    gen_term_q.push_back(fr.err_at < 0);
+  endfunction
+
+  // Frame for the malformed streams. The start goes on the next four-lane
+  // boundary when packed is set, right behind the previous frame, and the
+  // frame ends with a terminate only when term is set. Without one, the
+  // first octet not kept ends it, as an idle or the next frame's start.
+  function automatic void add_frame_ext(input frame_t fr, input bit term, input int keep,
+                                        input bit packed_start, input bit lane4);
+    bit start4;
+    if (keep == 0) fr.oct.delete();
+    else if (keep > 0 && keep < fr.oct.size()) fr.oct = fr.oct[0:keep-1];
+    if (!term) begin
+      if (fr.err_at < 0 || fr.err_at >= fr.oct.size()) fr.err_at = fr.oct.size();
+      fr.kind = K_ABORT;
+    end
+    if (packed_start) begin
+      while ((lanes.size() % 4) != 0) lanes.push_back({1'b1, `MTO_XGMII_IDLE});
+      start4 = (lanes.size() % 8) == 4;
+    end else begin
+      start4 = lane4;
+      while ((lanes.size() % 8) != (start4 ? 4 : 0)) lanes.push_back({1'b1, `MTO_XGMII_IDLE});
+    end
+    lanes.push_back({1'b1, `MTO_XGMII_START});
+    repeat (6) lanes.push_back({1'b0, `MTO_XGMII_PRE});
+    lanes.push_back({1'b0, `MTO_XGMII_SFD});
+    foreach (fr.oct[i]) begin
+      if (i == fr.err_at) lanes.push_back({1'b1, `MTO_XGMII_ERROR});
+      else lanes.push_back({1'b0, fr.oct[i]});
+    end
+    if (term) lanes.push_back({1'b1, `MTO_XGMII_TERM});
+    frames_in.push_back(fr);
+    gen_term_q.push_back(term && fr.err_at < 0);
+  endfunction
+
+  // A few octets, with a good FCS when there is room for one
+  function automatic frame_t tiny_frame(input int n);
+    frame_t fr;
+    push_rand(fr.oct, n);
+    if (n >= 4) begin
+      fr.oct = fr.oct[0:n-5];
+      push_fcs(fr.oct, 1'b0);
+    end
+    fr.kind = (n >= 4) ? K_RUNT : K_BAD_FCS;
+    fr.msg_type = 4'd0;
+    fr.domain = 8'd0;
+    fr.seq = 16'd0;
+    fr.err_at = -1;
+    fr.cand = 1'b0;
+    fr.hdr_off = 14;
+    fr.encap = ENC_OTHER;
+    fr.vlans = 0;
+    fr.name = "tiny";
+    return fr;
+  endfunction
+
+  // Framing of the stream as the parser sees it, word by word: a start opens
+  // a frame unless a control character falls in its preamble, and the first
+  // control character from the SOF lane on ends it. m_sof comes one cycle
+  // after the SOF word and m_eof four cycles after the word with the end.
+  bit fm_pend = 1'b0;
+  bit fm_pend_lane4 = 1'b0;
+  bit fm_open = 1'b0;
+  longint fm_sof_at[$];
+  longint fm_eof_at[$];
+  int model_frames = 0;
+
+  // Slots as the specification gives them: a start takes one of the two
+  // slots if one is free after the ends of the same cycle
+  bit slot_open[$];
+  int slot_held = 0;
+  bit slot_q[$];
+  int no_slot = 0;
+  int three_open = 0;
+
+  function automatic void frame_model(input logic [71:0] w, input longint c, input bit in_rst);
+    logic [7:0] ctrl = w[71:64];
+    logic [7:0] end_lanes;
+    bit sof_here;
+
+    if (in_rst) begin
+      fm_pend = 1'b0;
+      fm_open = 1'b0;
+      fm_sof_at.delete();
+      fm_eof_at.delete();
+      slot_open.delete();
+      slot_held = 0;
+      return;
+    end
+
+    // Ends and starts of this cycle, ends first
+    while (fm_eof_at.size() != 0 && fm_eof_at[0] == c) begin
+      void'(fm_eof_at.pop_front());
+      if (slot_open.size() == 0) begin
+        check(1'b0, "model: frame end with no open frame");
+      end else if (slot_open.pop_front()) begin
+        slot_held--;
+      end
+    end
+    while (fm_sof_at.size() != 0 && fm_sof_at[0] == c) begin
+      bit held = (slot_held < 2);
+      void'(fm_sof_at.pop_front());
+      if (slot_open.size() == 2) three_open++;
+      slot_open.push_back(held);
+      slot_q.push_back(held);
+      if (held) slot_held++;
+      else no_slot++;
+    end
+
+    // Framing of the word entering in this cycle
+    sof_here = fm_pend && (!fm_pend_lane4 || ctrl[3:0] == 4'd0);
+    if (sof_here) begin
+      fm_sof_at.push_back(c + 1);
+      fm_open = 1'b1;
+      model_frames++;
+    end
+    end_lanes = ctrl & ((sof_here && fm_pend_lane4) ? 8'hF0 : 8'hFF);
+    if (fm_open && end_lanes != 8'd0) begin
+      int k = 0;
+      while (!end_lanes[k]) k++;
+      fm_eof_at.push_back(c + 4);
+      fm_open = 1'b0;
+      if (gen_term_q.size() == 0) begin
+        check(1'b0, "model: frame end with no frame sent");
+      end else begin
+        bit term = gen_term_q.pop_front();
+        check(term == (w[8*k+:8] == `MTO_XGMII_TERM), $sformatf(
+              "model: frame %0d ended by %h on lane %0d", model_frames, w[8*k+:8], k));
+      end
+    end
+    if (ctrl[4] && w[39:32] == `MTO_XGMII_START) begin
+      fm_pend = (ctrl[7:5] == 3'd0);
+      fm_pend_lane4 = 1'b1;
+    end else if (ctrl[0] && w[7:0] == `MTO_XGMII_START) begin
+      fm_pend = (ctrl[7:1] == 7'd0);
+      fm_pend_lane4 = 1'b0;
+    end else begin
+      fm_pend = 1'b0;
+    end
   endfunction
 
   function automatic frame_t random_frame();
@@ -527,6 +679,40 @@ module tb_txts;
     else c.corr = {32'hFFFF_FFFF, 16'hFFFF, 16'($urandom)};
     if (c.encap == ENC_IPV4 && $urandom_range(0, 3) == 0) c.ihl = 15;
     return build_ptp(c, "mixed");
+  endfunction
+
+  // Good event frames among runts, frames with no terminate, starts right
+  // behind the previous frame and error characters
+  function automatic void add_malformed(input int n);
+    repeat (n) begin
+      frame_t fr;
+      ptp_cfg_t c;
+      int r = $urandom_range(0, 99);
+      bit term = 1'b1;
+      int keep = -1;
+      bit packed_start = ($urandom_range(0, 3) != 0);
+      if (r < 30) begin
+        c = one_step_cfg($urandom_range(0, 1), $urandom_range(0, 2));
+        if ($urandom_range(0, 3) == 0) c.msg_type = `MTO_MSG_DELAY_REQ;
+        fr = build_ptp(c, "malformed good");
+      end else if (r < 45) begin
+        fr = random_frame();
+      end else if (r < 60) begin
+        c = one_step_cfg($urandom_range(0, 1), $urandom_range(0, 2));
+        fr = $urandom_range(0, 1) ? random_frame() : build_ptp(c, "no terminate");
+        term = 1'b0;
+        keep = 4 * $urandom_range(0, fr.oct.size() / 4);
+      end else if (r < 85) begin
+        term = $urandom_range(0, 1);
+        fr   = tiny_frame(term ? $urandom_range(0, 12) : 4 * $urandom_range(0, 3));
+      end else begin
+        c = one_step_cfg($urandom_range(0, 1), $urandom_range(0, 2));
+        c.err_at = $urandom_range(0, 120);
+        fr = build_ptp(c, "error character");
+      end
+      add_frame_ext(fr, term, keep, packed_start, 1'($urandom));
+      if (!packed_start) add_idles($urandom_range(0, 12));
+    end
   endfunction
 
   function automatic bit rst_within(input longint from, input longint to);
@@ -704,17 +890,25 @@ module tb_txts;
         check(1'b0, "SOF without a frame");
       end else begin
         bit edit;
+        bit held;
         bit lane4 = sof_next_lane4;
         int ends_at;
         int need;
         fr = frames_in.pop_front();
+        out_frames++;
+        if (slot_q.size() == 0) begin
+          check(1'b0, "SOF left before the model saw it");
+          held = 1'b1;
+        end else begin
+          held = slot_q.pop_front();
+        end
         ofs = (lane4 ? LANE4_OFS : 0) + longint'(lat_hist[n-LA]);
         ts = ts_add(tod(n), ofs);
 
         // Edited when every octet up to max(63, header + 47) is data
         ends_at = (fr.err_at >= 0) ? fr.err_at : fr.oct.size();
         need = (fr.hdr_off + 48 > 64) ? fr.hdr_off + 48 : 64;
-        edit = en_hist[n-LA] && fr.cand && (ends_at >= need);
+        edit = en_hist[n-LA] && fr.cand && (ends_at >= need) && held;
         if (fr.cand && !edit) unedited_cand++;
         out_exp = fr.oct;
         if (edit) begin
@@ -748,8 +942,11 @@ module tb_txts;
             straddle_ns++;
         end
 
+        // A frame without a slot gives no record and counts as bad
+        if (!held && fr.kind == K_EVENT) no_slot_event++;
+        if (held && fr.kind inside {K_GENERAL, K_NOT_PTP}) other_frames++;
         if (fr.kind == K_EVENT && edit && norec_hist[n-LA]) quiet_frames++;
-        if (fr.kind == K_EVENT && !(edit && norec_hist[n-LA])) begin
+        if (held && fr.kind == K_EVENT && !(edit && norec_hist[n-LA])) begin
           rec_t r;
           r.msg_type = fr.msg_type;
           r.domain = fr.domain;
@@ -759,9 +956,10 @@ module tb_txts;
           if (lane4) lane4_records++;
           r.gen = gen_of(n);
           r.cfg_gen = cfg_gen_hist[n-LA];
+          r.pstep = pstep_of(n);
           exp_rec.push_back(r);
         end
-        if (fr.kind inside {K_BAD_FCS, K_RUNT, K_ABORT, K_MALFORMED}) exp_bad++;
+        if (fr.kind inside {K_BAD_FCS, K_RUNT, K_ABORT, K_MALFORMED} || !held) exp_bad++;
 
         // Start collecting the octets of the frame as it leaves
         out_open = 1'b1;
@@ -838,22 +1036,25 @@ module tb_txts;
       r.ts = m_rec[`MTO_TXR_TS];
       r.gen = m_rec[`MTO_TXR_GEN];
       r.cfg_gen = m_rec[`MTO_TXR_CFG_GEN];
+      r.pstep = m_rec[`MTO_TXR_PSTEP];
       if (exp_rec.size() == 0) begin
         check(1'b0, "unexpected TX record");
       end else begin
         e = exp_rec.pop_front();
         check(r == e, $sformatf(
-              "record type %0d seq %h ts %h gen %0d cfg_gen %0d, expected type %0d seq %h ts %h gen %0d cfg_gen %0d",
+              "record type %0d seq %h ts %h gen %0d cfg_gen %0d pstep %h, expected type %0d seq %h ts %h gen %0d cfg_gen %0d pstep %h",
               r.msg_type,
               r.seq,
               r.ts,
               r.gen,
               r.cfg_gen,
+              r.pstep,
               e.msg_type,
               e.seq,
               e.ts,
               e.gen,
-              e.cfg_gen
+              e.cfg_gen,
+              e.pstep
               ));
       end
       records++;
@@ -865,7 +1066,7 @@ module tb_txts;
       else host_q.push_back(r);
     end
 
-    if (dut.pend_reg == 2'd2) overlap_cycles++;
+    if (slot_open.size() >= 2) overlap_cycles++;
     got_seen += cnt_inc[0];
     got_drop += cnt_inc[1];
     got_read += cnt_inc[2];
@@ -923,6 +1124,7 @@ module tb_txts;
       if ($urandom_range(0, 5) == 0) en_next = !en_next;
       if ($urandom_range(0, 5) == 0) norec_next = !norec_next;
     end
+    frame_model(w, cyc, rst_drive);
     s_tx_data <= w[63:0];
     s_tx_ctrl <= w[71:64];
     sent_hist[cyc] = w;
@@ -930,6 +1132,7 @@ module tb_txts;
     rst_hist[cyc] = rst_drive;
     tod_la <= tod(cyc + LA);
     tod_la_gen <= gen_of(cyc + LA);
+    tod_la_pstep <= pstep_of(cyc + LA);
     lat_hist[cyc] = cfg_tx_lat_next;
     cfg_gen_hist[cyc] = cfg_gen_next;
     en_hist[cyc] = en_next;
@@ -1090,6 +1293,7 @@ module tb_txts;
     s_tx_ctrl = '0;
     tod_la = '0;
     tod_la_gen = '0;
+    tod_la_pstep = '0;
     cfg_tx_lat = '0;
     cfg_gen = '0;
     cfg_one_step_en = 1'b0;
@@ -1244,6 +1448,45 @@ module tb_txts;
     cfg_toggle = 1'b0;
     drain_host();
     check_counters("mixed");
+
+    // Malformed streams, with every frame accounted for once
+    $display("[%0d] malformed streams", cyc);
+    begin
+      int frames_before;
+      int seen_before;
+      int bad_before;
+      int quiet_before;
+      int other_before;
+      int sum;
+      frames_before = out_frames;
+      seen_before = got_seen;
+      bad_before = got_bad;
+      quiet_before = quiet_frames;
+      other_before = other_frames;
+      en_next = 1'b1;
+      cfg_toggle = 1'b1;
+      add_idles(16);
+      add_malformed(4000);
+      run_until_idle();
+      cfg_toggle = 1'b0;
+      drain_host();
+      check_counters("malformed");
+      sum = (got_seen - seen_before) + (got_bad - bad_before) + (quiet_frames - quiet_before) +
+          (other_frames - other_before);
+      $display(
+          "[%0d] malformed: frames %0d = seen %0d + bad %0d + suppressed %0d + general or not PTP %0d",
+          cyc, out_frames - frames_before, got_seen - seen_before, got_bad - bad_before,
+          quiet_frames - quiet_before, other_frames - other_before);
+      check(sum == out_frames - frames_before, $sformatf(
+            "malformed: counters add up to %0d of %0d frames", sum, out_frames - frames_before));
+      check(model_frames == out_frames, $sformatf(
+            "model saw %0d frames, %0d left the DUT", model_frames, out_frames));
+      $display(
+          "[%0d] malformed: three frames open %0d times, frames without a slot %0d (%0d event)",
+          cyc, three_open, no_slot, no_slot_event);
+      check(three_open > 0 && no_slot > 0, "no frame started while both slots were held");
+      check(no_slot_event > 0, "no event frame went without a slot");
+    end
 
     check(exp_rec.size() == 0, $sformatf("%0d records missing", exp_rec.size()));
     check(frames_in.size() == 0, "frames not seen at the output");
