@@ -5,33 +5,34 @@
 module mto_rxts #(
     parameter TS_FIFO_DEPTH = 16
 ) (
-    input  wire                   rx_clk,
-    input  wire                   rx_rst,
-    input  wire [           63:0] s_rx_data,
-    input  wire [            7:0] s_rx_ctrl,
-    output wire [           63:0] m_rx_data,
-    output wire [            7:0] m_rx_ctrl,
-    input  wire [`MTO_CCNT_W-1:0] gray_rise,
-    input  wire [`MTO_CCNT_W-1:0] gray_fall,
-    input  wire                   clk,
-    input  wire                   rst,
-    output wire                   m_sfd_valid,
-    output wire [`MTO_CCNT_W-1:0] m_sfd_cnt_rise,
-    output wire [`MTO_CCNT_W-1:0] m_sfd_cnt_fall,
-    output wire [            3:0] m_sfd_tag,
-    input  wire                   s_mts_valid,
-    input  wire [  `MTO_TS_W-1:0] s_mts_ts,
-    input  wire [ `MTO_GEN_W-1:0] s_mts_gen,
-    input  wire                   s_mts_coarse,
-    input  wire [            3:0] s_mts_tag,
-    output wire                   m_rec_valid,
-    output wire [ `MTO_RXR_W-1:0] m_rec,
-    input  wire [           31:0] cfg_rx_lat,
-    input  wire [ `MTO_GEN_W-1:0] cfg_gen,
-    input  wire                   fifo_pop,
-    output wire [`MTO_HREC_W-1:0] fifo_data,
-    output wire [            6:0] fifo_level,
-    output wire [            8:0] cnt_inc
+    input  wire                    rx_clk,
+    input  wire                    rx_rst,
+    input  wire [            63:0] s_rx_data,
+    input  wire [             7:0] s_rx_ctrl,
+    output wire [            63:0] m_rx_data,
+    output wire [             7:0] m_rx_ctrl,
+    input  wire [ `MTO_CCNT_W-1:0] gray_rise,
+    input  wire [ `MTO_CCNT_W-1:0] gray_fall,
+    input  wire                    clk,
+    input  wire                    rst,
+    output wire                    m_sfd_valid,
+    output wire [ `MTO_CCNT_W-1:0] m_sfd_cnt_rise,
+    output wire [ `MTO_CCNT_W-1:0] m_sfd_cnt_fall,
+    output wire [             3:0] m_sfd_tag,
+    input  wire                    s_mts_valid,
+    input  wire [   `MTO_TS_W-1:0] s_mts_ts,
+    input  wire [  `MTO_GEN_W-1:0] s_mts_gen,
+    input  wire [`MTO_PSTEP_W-1:0] s_mts_pstep,
+    input  wire                    s_mts_coarse,
+    input  wire [             3:0] s_mts_tag,
+    output wire                    m_rec_valid,
+    output wire [  `MTO_RXR_W-1:0] m_rec,
+    input  wire [            31:0] cfg_rx_lat,
+    input  wire [  `MTO_GEN_W-1:0] cfg_gen,
+    input  wire                    fifo_pop,
+    output wire [ `MTO_HREC_W-1:0] fifo_data,
+    output wire [             6:0] fifo_level,
+    output wire [             8:0] cnt_inc
 );
 
   localparam WORD_W = 72;
@@ -46,16 +47,26 @@ module mto_rxts #(
   localparam ITEM_RISE_LSB = CNT_W + 1;
   localparam ITEM_FALL_LSB = 1;
 
-  // Result {frame, has_sof, status, event, msg}
-  localparam RES_W = TAG_W + 1 + `MTO_PST_W + 1 + `MTO_PR_W;
+  // Result of a taken frame {frame, status, event, msg}
+  localparam RES_W = TAG_W + `MTO_PST_W + 1 + `MTO_PR_W;
   localparam RES_FRAME_LSB = RES_W - TAG_W;
-  localparam RES_HAS_SOF = RES_FRAME_LSB - 1;
-  localparam RES_STATUS_LSB = RES_HAS_SOF - `MTO_PST_W;
+  localparam RES_STATUS_LSB = RES_FRAME_LSB - `MTO_PST_W;
   localparam RES_EVENT = RES_STATUS_LSB - 1;
+
+  // Status of a frame that was not taken {orphan, status}
+  localparam STS_W = 1 + `MTO_PST_W;
 
   // Size both crossings for two entries at the minimum frame spacing
   localparam SFD_DEPTH_LOG2 = 2;
   localparam RES_DEPTH_LOG2 = 2;
+  localparam STS_DEPTH_LOG2 = 4;
+
+  // SOFs of frames of at least 64 octets are 9 words apart or more
+  localparam GAP_W = 4;
+  localparam [GAP_W-1:0] SOF_GAP = 4'd9;
+
+  localparam OPEN_W = 2;
+  localparam OPEN_MAX = 3;
 
   localparam QPTR_W = 2;
   localparam [QPTR_W:0] QDEPTH = 3'd4;
@@ -155,43 +166,75 @@ module mto_rxts #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire sfd_s_ready;
   wire res_s_ready;
+  wire sts_s_ready;
+  wire sts_s_flush;
   /* verilator lint_on UNUSEDSIGNAL */
   wire sfd_s_flush;
   wire res_s_flush;
-  wire sof_taken = sof && !sfd_s_flush && !res_s_flush;
 
-  // Number the taken frames and track every open frame, newest in bit 0.
-  // A frame that was not taken stays open, so that its end is not given to
-  // the frame after it.
+  // Take an SOF also only SOF_GAP cycles or more after the last taken one,
+  // because the item, result and merge queues are sized for the minimum
+  // frame spacing. Only a frame behind a runt can start sooner.
+  reg [GAP_W-1:0] gap_reg;
+  wire gap_ok = (gap_reg == SOF_GAP);
+  wire sof_taken = sof && !sfd_s_flush && !res_s_flush && gap_ok;
+
+  always @(posedge rx_clk) begin
+    if (rx_rst) begin
+      gap_reg <= SOF_GAP;
+    end else if (sof_taken) begin
+      gap_reg <= {{(GAP_W - 1) {1'b0}}, 1'b1};
+    end else if (!gap_ok) begin
+      gap_reg <= gap_reg + 1'b1;
+    end
+  end
+
+  // Number the taken frames and track up to three open frames, newest in
+  // bit 0. A frame that was not taken stays open, so that its end is not
+  // given to the frame after it.
   reg [TAG_W-1:0] frame_reg;
-  reg [1:0] pend_reg;
-  reg [1:0] pend_next;
-  reg [1:0] taken_reg;
-  wire pend_any = (pend_reg != 2'd0);
-  wire oldest_taken = pend_reg[1] ? taken_reg[1] : taken_reg[0];
-  wire [1:0] taken_open = {1'b0, pend_any && taken_reg[0]} + {1'b0, pend_reg[1] && taken_reg[1]};
-  wire [TAG_W-1:0] eof_frame = frame_reg - {{(TAG_W - 2) {1'b0}}, taken_open};
+  reg [OPEN_W-1:0] pend_reg;
+  reg [OPEN_W-1:0] pend_next;
+  reg [OPEN_MAX-1:0] taken_reg;
+  reg [OPEN_MAX-1:0] spaced_reg;
+  reg [OPEN_MAX-1:0] open_mask;
+  reg oldest_taken;
+  reg oldest_spaced;
+  reg [OPEN_W-1:0] taken_open;
+  wire pend_any = (pend_reg != {OPEN_W{1'b0}});
+  wire [TAG_W-1:0] eof_frame = frame_reg - {{(TAG_W - OPEN_W) {1'b0}}, taken_open};
+  integer k;
 
   always @* begin
+    open_mask    = ~({OPEN_MAX{1'b1}} << pend_reg);
+    oldest_taken = pend_any && taken_reg[pend_reg-1'b1];
+    oldest_spaced = pend_any && spaced_reg[pend_reg-1'b1];
+    taken_open   = {OPEN_W{1'b0}};
+    for (k = 0; k < OPEN_MAX; k = k + 1) begin
+      taken_open = taken_open + {{(OPEN_W - 1) {1'b0}}, taken_reg[k] && open_mask[k]};
+    end
+
     pend_next = pend_reg;
     if (sof && !(eof && pend_any)) begin
-      // Forget the oldest frame when two are open, so that a frame whose end
-      // was lost does not shift the numbering of the frames after it.
-      if (pend_reg != 2'd2) pend_next = pend_reg + 2'd1;
+      pend_next = pend_reg + 1'b1;
     end else if (!sof && eof && pend_any) begin
-      pend_next = pend_reg - 2'd1;
+      pend_next = pend_reg - 1'b1;
     end
   end
 
   always @(posedge rx_clk) begin
     if (rx_rst) begin
-      frame_reg <= {TAG_W{1'b0}};
-      pend_reg  <= 2'd0;
-      taken_reg <= 2'b00;
+      frame_reg  <= {TAG_W{1'b0}};
+      pend_reg   <= {OPEN_W{1'b0}};
+      taken_reg  <= {OPEN_MAX{1'b0}};
+      spaced_reg <= {OPEN_MAX{1'b1}};
     end else begin
       frame_reg <= frame_reg + {{(TAG_W - 1) {1'b0}}, sof_taken};
       pend_reg  <= pend_next;
-      if (sof) taken_reg <= {taken_reg[0], sof_taken};
+      if (sof) begin
+        taken_reg  <= {taken_reg[OPEN_MAX-2:0], sof_taken};
+        spaced_reg <= {spaced_reg[OPEN_MAX-2:0], gap_ok};
+      end
     end
   end
 
@@ -214,17 +257,28 @@ module mto_rxts #(
     item_lane4_reg <= (sof_lane == 3'd4);
   end
 
-  // Write the result one cycle after m_eof, never ahead of its own item
-  reg             res_in_valid_reg;
-  reg [RES_W-1:0] res_in_reg;
+  // Write the result of a taken frame one cycle after m_eof, never ahead of
+  // its own item. A frame that was not taken sends only its status, and an
+  // OK frame that came too soon counts as an orphan.
+  reg              res_in_valid_reg;
+  reg  [RES_W-1:0] res_in_reg;
+  reg              sts_in_valid_reg;
+  reg  [STS_W-1:0] sts_in_reg;
+  wire             sts_orphan = !oldest_spaced && (status == `MTO_PST_OK);
+  wire             sts_bad = (status != `MTO_PST_OK) && (status != `MTO_PST_NOT_PTP);
 
   always @(posedge rx_clk) begin
     if (rx_rst) begin
       res_in_valid_reg <= 1'b0;
+      sts_in_valid_reg <= 1'b0;
     end else begin
-      res_in_valid_reg <= eof;
+      res_in_valid_reg <= eof && oldest_taken;
+      sts_in_valid_reg <= eof && !oldest_taken && (sts_orphan || sts_bad);
     end
-    if (eof) res_in_reg <= {eof_frame, pend_any && oldest_taken, status, event_msg, msg};
+    if (eof) begin
+      res_in_reg <= {eof_frame, status, event_msg, msg};
+      sts_in_reg <= {sts_orphan, status};
+    end
   end
 
   // Cross items and results into the core domain. A write is dropped while
@@ -272,6 +326,33 @@ module mto_rxts #(
       .m_data (res_m_data),
       .s_flush(res_s_flush),
       .m_flush(res_m_flush)
+  );
+
+  // Statuses are lost only when frames shorter than the minimum spacing keep
+  // coming for longer than this crossing can hold
+  wire             sts_m_valid;
+  wire             sts_m_ready;
+  wire [STS_W-1:0] sts_m_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire             sts_m_flush;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  mto_async_fifo #(
+      .WIDTH     (STS_W),
+      .DEPTH_LOG2(STS_DEPTH_LOG2)
+  ) u_sts_fifo (
+      .s_clk  (rx_clk),
+      .s_rst  (rx_rst),
+      .s_valid(sts_in_valid_reg),
+      .s_ready(sts_s_ready),
+      .s_data (sts_in_reg),
+      .m_clk  (clk),
+      .m_rst  (rst),
+      .m_valid(sts_m_valid),
+      .m_ready(sts_m_ready),
+      .m_data (sts_m_data),
+      .s_flush(sts_s_flush),
+      .m_flush(sts_m_flush)
   );
 
   // Pass each SFD item to the merge and remember its lane by frame number
@@ -331,14 +412,15 @@ module mto_rxts #(
   end
 
   // Select the latency term of the merged timestamp
-  reg                  adj1_valid_reg;
-  reg [     TAG_W-1:0] adj1_tag_reg;
-  reg [`MTO_SEC_W-1:0] adj1_sec_reg;
-  reg [     NSF_W-1:0] adj1_nsf_reg;
-  reg [   DELTA_W-1:0] adj1_delta_reg;
-  reg [`MTO_GEN_W-1:0] adj1_gen_reg;
-  reg                  adj1_coarse_reg;
-  reg [`MTO_GEN_W-1:0] adj1_cfg_gen_reg;
+  reg                    adj1_valid_reg;
+  reg [       TAG_W-1:0] adj1_tag_reg;
+  reg [  `MTO_SEC_W-1:0] adj1_sec_reg;
+  reg [       NSF_W-1:0] adj1_nsf_reg;
+  reg [     DELTA_W-1:0] adj1_delta_reg;
+  reg [  `MTO_GEN_W-1:0] adj1_gen_reg;
+  reg [`MTO_PSTEP_W-1:0] adj1_pstep_reg;
+  reg                    adj1_coarse_reg;
+  reg [  `MTO_GEN_W-1:0] adj1_cfg_gen_reg;
 
   always @(posedge clk) begin
     if (rst || sfd_m_flush) begin
@@ -351,20 +433,22 @@ module mto_rxts #(
     adj1_nsf_reg     <= {s_mts_ts[`MTO_TS_NS], s_mts_ts[`MTO_TS_FRAC]};
     adj1_delta_reg   <= lane4_reg[s_mts_tag] ? delta4_reg : delta0_reg;
     adj1_gen_reg     <= s_mts_gen;
+    adj1_pstep_reg   <= s_mts_pstep;
     adj1_coarse_reg  <= s_mts_coarse;
     adj1_cfg_gen_reg <= lat_gen_reg;
   end
 
   // Add the term below the second
-  reg                  adj2_valid_reg;
-  reg [     TAG_W-1:0] adj2_tag_reg;
-  reg [`MTO_SEC_W-1:0] adj2_sec_reg;
-  reg [`MTO_SEC_W-1:0] adj2_sec_inc_reg;
-  reg [`MTO_SEC_W-1:0] adj2_sec_dec_reg;
-  reg [     SUM_W-1:0] adj2_sum_reg;
-  reg [`MTO_GEN_W-1:0] adj2_gen_reg;
-  reg                  adj2_coarse_reg;
-  reg [`MTO_GEN_W-1:0] adj2_cfg_gen_reg;
+  reg                    adj2_valid_reg;
+  reg [       TAG_W-1:0] adj2_tag_reg;
+  reg [  `MTO_SEC_W-1:0] adj2_sec_reg;
+  reg [  `MTO_SEC_W-1:0] adj2_sec_inc_reg;
+  reg [  `MTO_SEC_W-1:0] adj2_sec_dec_reg;
+  reg [       SUM_W-1:0] adj2_sum_reg;
+  reg [  `MTO_GEN_W-1:0] adj2_gen_reg;
+  reg [`MTO_PSTEP_W-1:0] adj2_pstep_reg;
+  reg                    adj2_coarse_reg;
+  reg [  `MTO_GEN_W-1:0] adj2_cfg_gen_reg;
 
   always @(posedge clk) begin
     if (rst || sfd_m_flush) begin
@@ -379,6 +463,7 @@ module mto_rxts #(
     adj2_sum_reg     <= {2'b00, adj1_nsf_reg} +
         {{(SUM_W - DELTA_W) {adj1_delta_reg[DELTA_W-1]}}, adj1_delta_reg};
     adj2_gen_reg <= adj1_gen_reg;
+    adj2_pstep_reg <= adj1_pstep_reg;
     adj2_coarse_reg <= adj1_coarse_reg;
     adj2_cfg_gen_reg <= adj1_cfg_gen_reg;
   end
@@ -402,6 +487,7 @@ module mto_rxts #(
   reg [TAG_W-1:0] q_tag_reg[0:QDEPTH-1];
   reg [`MTO_TS_W-1:0] q_ts_reg[0:QDEPTH-1];
   reg [`MTO_GEN_W-1:0] q_gen_reg[0:QDEPTH-1];
+  reg [`MTO_PSTEP_W-1:0] q_pstep_reg[0:QDEPTH-1];
   reg q_coarse_reg[0:QDEPTH-1];
   reg [`MTO_GEN_W-1:0] q_cfg_gen_reg[0:QDEPTH-1];
   reg [QPTR_W-1:0] q_rd_reg;
@@ -415,23 +501,21 @@ module mto_rxts #(
   reg res_valid_reg;
   reg [RES_W-1:0] res_reg;
   wire [TAG_W-1:0] res_frame = res_reg[RES_FRAME_LSB+:TAG_W];
-  wire res_has_sof = res_reg[RES_HAS_SOF];
   wire [`MTO_PST_W-1:0] res_status = res_reg[RES_STATUS_LSB+:`MTO_PST_W];
   wire res_event = res_reg[RES_EVENT];
   wire [TAG_W-1:0] tag_diff = res_frame - q_tag_reg[q_rd_reg];
   wire item_pending = sfd_m_valid || sfd_valid_reg || (merge_cnt_reg != stale_cnt_reg) ||
       adj1_valid_reg || adj2_valid_reg;
 
-  wire res_paired = res_valid_reg && res_has_sof && q_any && (tag_diff == {TAG_W{1'b0}});
-  wire head_orphan = res_valid_reg && res_has_sof && q_any && !tag_diff[TAG_W-1] &&
-      (tag_diff != {TAG_W{1'b0}});
-  wire res_alone = res_valid_reg && res_has_sof && (q_any ? tag_diff[TAG_W-1] : !item_pending);
+  wire res_paired = res_valid_reg && q_any && (tag_diff == {TAG_W{1'b0}});
+  wire head_orphan = res_valid_reg && q_any && !tag_diff[TAG_W-1] && (tag_diff != {TAG_W{1'b0}});
+  wire res_alone = res_valid_reg && (q_any ? tag_diff[TAG_W-1] : !item_pending);
 
   // Evict the oldest entry when a push meets a full queue. A lone result
   // waits a cycle then, so that at most one orphan is counted per cycle.
   wire q_evict = q_push && q_full && !res_paired && !head_orphan;
   wire res_orphan = res_alone && !q_evict;
-  wire res_done = res_valid_reg && (!res_has_sof || res_paired || res_orphan);
+  wire res_done = res_valid_reg && (res_paired || res_orphan);
   wire q_pop = res_paired || head_orphan || q_evict;
 
   assign res_m_ready = !res_valid_reg || res_done;
@@ -459,6 +543,7 @@ module mto_rxts #(
       q_tag_reg[q_wr_reg]     <= adj2_tag_reg;
       q_ts_reg[q_wr_reg]      <= wrap_ts;
       q_gen_reg[q_wr_reg]     <= adj2_gen_reg;
+      q_pstep_reg[q_wr_reg]   <= adj2_pstep_reg;
       q_coarse_reg[q_wr_reg]  <= adj2_coarse_reg;
       q_cfg_gen_reg[q_wr_reg] <= adj2_cfg_gen_reg;
     end
@@ -479,6 +564,7 @@ module mto_rxts #(
       rec_reg[`MTO_RXR_PR]      <= res_reg[`MTO_PR_W-1:0];
       rec_reg[`MTO_RXR_TS]      <= q_ts_reg[q_rd_reg];
       rec_reg[`MTO_RXR_GEN]     <= q_gen_reg[q_rd_reg];
+      rec_reg[`MTO_RXR_PSTEP]   <= q_pstep_reg[q_rd_reg];
       rec_reg[`MTO_RXR_CFG_GEN] <= q_cfg_gen_reg[q_rd_reg];
       rec_reg[`MTO_RXR_COARSE]  <= q_coarse_reg[q_rd_reg];
       rec_reg[`MTO_RXR_EVENT]   <= res_event;
@@ -516,6 +602,14 @@ module mto_rxts #(
       .read_inc(read_inc)
   );
 
+  // Count the status of a frame that was not taken in a cycle where no
+  // result is done, so that no counter takes two pulses at once
+  wire                  sts_orphan_out = sts_m_data[`MTO_PST_W];
+  wire [`MTO_PST_W-1:0] sts_status = sts_m_data[`MTO_PST_W-1:0];
+  wire                  sts_done = sts_m_valid && sts_m_ready;
+
+  assign sts_m_ready = !res_done && !head_orphan && !q_evict;
+
   // Register the counter pulses
   reg bad_fcs_reg;
   reg abort_reg;
@@ -533,12 +627,16 @@ module mto_rxts #(
       general_reg   <= 1'b0;
       orphan_reg    <= 1'b0;
     end else begin
-      bad_fcs_reg   <= res_done && (res_status == `MTO_PST_BAD_FCS);
-      abort_reg     <= res_done && (res_status == `MTO_PST_ABORT);
-      runt_reg      <= res_done && (res_status == `MTO_PST_RUNT);
-      malformed_reg <= res_done && (res_status == `MTO_PST_MALFORMED);
-      general_reg   <= rec_valid_next && !res_event;
-      orphan_reg    <= head_orphan || res_orphan || q_evict;
+      bad_fcs_reg <= (res_done && (res_status == `MTO_PST_BAD_FCS)) ||
+          (sts_done && (sts_status == `MTO_PST_BAD_FCS));
+      abort_reg <= (res_done && (res_status == `MTO_PST_ABORT)) ||
+          (sts_done && (sts_status == `MTO_PST_ABORT));
+      runt_reg <= (res_done && (res_status == `MTO_PST_RUNT)) ||
+          (sts_done && (sts_status == `MTO_PST_RUNT));
+      malformed_reg <= (res_done && (res_status == `MTO_PST_MALFORMED)) ||
+          (sts_done && (sts_status == `MTO_PST_MALFORMED));
+      general_reg <= rec_valid_next && !res_event;
+      orphan_reg <= head_orphan || res_orphan || q_evict || (sts_done && sts_orphan_out);
     end
   end
 

@@ -8,12 +8,16 @@ module mto_rxts_chk (
     input logic [          63:0] m_rx_data,
     input logic [           7:0] m_rx_ctrl,
     input logic [           1:0] pend_reg,
+    input logic                  sof,
+    input logic                  eof,
     input logic                  item_valid_reg,
     input logic                  sfd_s_ready,
     input logic                  sfd_s_flush,
     input logic                  res_in_valid_reg,
     input logic                  res_s_ready,
     input logic                  res_s_flush,
+    input logic                  sts_in_valid_reg,
+    input logic                  sts_s_ready,
     input logic                  clk,
     input logic                  rst,
     input logic                  s_mts_valid,
@@ -39,13 +43,39 @@ module mto_rxts_chk (
   a_idle_in_reset :
   assert property (@(posedge rx_clk) rx_rst |=> ({m_rx_ctrl, m_rx_data} == IDLE_WORD));
 
+  // The parser ends every frame at its first control character, so at most
+  // three frames are open and every end belongs to an open frame
   a_pend_range :
-  assert property (@(posedge rx_clk) disable iff (rx_rst) pend_reg <= 2'd2);
+  assert property (@(posedge rx_clk) disable iff (rx_rst) !(sof && !eof && pend_reg == 2'd3))
+  else $error("fourth frame opened");
+
+  a_eof_open :
+  assert property (@(posedge rx_clk) disable iff (rx_rst) eof |-> (pend_reg != 2'd0))
+  else $error("frame end with no open frame");
 
   // Neither crossing overflows outside a flush
   a_sfd_no_overflow :
   assert property (@(posedge rx_clk) disable iff (rx_rst)
       (item_valid_reg && !sfd_s_flush) |-> sfd_s_ready);
+
+  // Items are at least the minimum frame spacing apart
+  localparam int SOF_GAP = 9;
+  int unsigned item_gap;
+
+  always_ff @(posedge rx_clk) begin
+    if (rx_rst) item_gap <= SOF_GAP;
+    else if (item_valid_reg) item_gap <= 1;
+    else if (item_gap < SOF_GAP) item_gap <= item_gap + 1;
+  end
+
+  a_item_spacing :
+  assert property (@(posedge rx_clk) disable iff (rx_rst) item_valid_reg |-> item_gap >= SOF_GAP)
+  else $error("SFD items %0d cycles apart", item_gap);
+
+  // Statuses of frames without an item are lost only in a long run of
+  // frames shorter than the minimum spacing
+  c_status_lost :
+  cover property (@(posedge rx_clk) disable iff (rx_rst) sts_in_valid_reg && !sts_s_ready);
 
   // Frames are numbered only outside a flush of either crossing
   a_item_outside_flush :
@@ -108,12 +138,16 @@ bind mto_rxts mto_rxts_chk u_rxts_chk (
     .m_rx_data       (m_rx_data),
     .m_rx_ctrl       (m_rx_ctrl),
     .pend_reg        (pend_reg),
+    .sof             (sof),
+    .eof             (eof),
     .item_valid_reg  (item_valid_reg),
     .sfd_s_ready     (sfd_s_ready),
     .sfd_s_flush     (sfd_s_flush),
     .res_in_valid_reg(res_in_valid_reg),
     .res_s_ready     (res_s_ready),
     .res_s_flush     (res_s_flush),
+    .sts_in_valid_reg(sts_in_valid_reg),
+    .sts_s_ready     (sts_s_ready),
     .clk             (clk),
     .rst             (rst),
     .s_mts_valid     (s_mts_valid),

@@ -17,6 +17,7 @@ module tb_rxts;
   localparam int MAX_CYCLES = 300000;
   localparam int MAX_FAIL = 20;
   localparam int RX_RST_DELAY[2] = '{60, 4};
+  localparam int SOF_GAP = 9;
 
   typedef enum int {
     K_EVENT,
@@ -37,6 +38,11 @@ module tb_rxts;
     logic [3:0]  tag;
     logic [93:0] mts_ts;
     logic [7:0]  mts_gen;
+    logic [47:0] mts_pstep;
+    int          tiny;
+    bit          term;
+    int          keep;
+    bit          skipped;
     bit          mts_coarse;
   } frame_t;
 
@@ -48,33 +54,34 @@ module tb_rxts;
     bit          coarse;
   } hrec_t;
 
-  logic                   clk = 1'b0;
-  logic                   rx_clk = 1'b0;
-  logic                   rst;
-  logic                   rx_rst;
-  logic [           63:0] s_rx_data;
-  logic [            7:0] s_rx_ctrl;
-  wire  [           63:0] m_rx_data;
-  wire  [            7:0] m_rx_ctrl;
-  logic [`MTO_CCNT_W-1:0] gray_rise;
-  logic [`MTO_CCNT_W-1:0] gray_fall;
-  wire                    m_sfd_valid;
-  wire  [`MTO_CCNT_W-1:0] m_sfd_cnt_rise;
-  wire  [`MTO_CCNT_W-1:0] m_sfd_cnt_fall;
-  wire  [            3:0] m_sfd_tag;
-  logic                   s_mts_valid;
-  logic [  `MTO_TS_W-1:0] s_mts_ts;
-  logic [ `MTO_GEN_W-1:0] s_mts_gen;
-  logic                   s_mts_coarse;
-  logic [            3:0] s_mts_tag;
-  wire                    m_rec_valid;
-  wire  [ `MTO_RXR_W-1:0] m_rec;
-  logic [           31:0] cfg_rx_lat;
-  logic [ `MTO_GEN_W-1:0] cfg_gen;
-  logic                   fifo_pop;
-  wire  [`MTO_HREC_W-1:0] fifo_data;
-  wire  [            6:0] fifo_level;
-  wire  [            8:0] cnt_inc;
+  logic                    clk = 1'b0;
+  logic                    rx_clk = 1'b0;
+  logic                    rst;
+  logic                    rx_rst;
+  logic [            63:0] s_rx_data;
+  logic [             7:0] s_rx_ctrl;
+  wire  [            63:0] m_rx_data;
+  wire  [             7:0] m_rx_ctrl;
+  logic [ `MTO_CCNT_W-1:0] gray_rise;
+  logic [ `MTO_CCNT_W-1:0] gray_fall;
+  wire                     m_sfd_valid;
+  wire  [ `MTO_CCNT_W-1:0] m_sfd_cnt_rise;
+  wire  [ `MTO_CCNT_W-1:0] m_sfd_cnt_fall;
+  wire  [             3:0] m_sfd_tag;
+  logic                    s_mts_valid;
+  logic [   `MTO_TS_W-1:0] s_mts_ts;
+  logic [  `MTO_GEN_W-1:0] s_mts_gen;
+  logic [`MTO_PSTEP_W-1:0] s_mts_pstep;
+  logic                    s_mts_coarse;
+  logic [             3:0] s_mts_tag;
+  wire                     m_rec_valid;
+  wire  [  `MTO_RXR_W-1:0] m_rec;
+  logic [            31:0] cfg_rx_lat;
+  logic [  `MTO_GEN_W-1:0] cfg_gen;
+  logic                    fifo_pop;
+  wire  [ `MTO_HREC_W-1:0] fifo_data;
+  wire  [             6:0] fifo_level;
+  wire  [             8:0] cnt_inc;
 
   always #(CLK_HALF) clk = ~clk;
   // RX period offset in ppm, overridden with +rx_ppm=N
@@ -107,6 +114,7 @@ module tb_rxts;
       .s_mts_valid   (s_mts_valid),
       .s_mts_ts      (s_mts_ts),
       .s_mts_gen     (s_mts_gen),
+      .s_mts_pstep   (s_mts_pstep),
       .s_mts_coarse  (s_mts_coarse),
       .s_mts_tag     (s_mts_tag),
       .m_rec_valid   (m_rec_valid),
@@ -144,6 +152,7 @@ module tb_rxts;
   int carry_records = 0;
   int lane4_records = 0;
   int overlap_cycles = 0;
+  int three_open_cycles = 0;
   int stale_cycles = 0;
   longint last_rec_cyc = -100;
   bit pop_eager = 1'b0;
@@ -180,6 +189,18 @@ module tb_rxts;
 
   function automatic void build_frame(ref byte unsigned f[$], input frame_t fr, input int pad);
     int ptp_len;
+    // A few octets, with a good FCS when there is room for one
+    if (fr.tiny >= 0) begin
+      f.delete();
+      repeat (fr.tiny) f.push_back(8'($urandom));
+      if (fr.tiny >= 4) begin
+        logic [31:0] c;
+        f = f[0:fr.tiny-5];
+        c = crc32(f);
+        f = {f, c[7:0], c[15:8], c[23:16], c[31:24]};
+      end
+      return;
+    end
     f = {8'h01, 8'h1B, 8'h19, 8'h00, 8'h00, 8'h00, 8'h00, 8'h11, 8'h22, 8'h33, 8'h44, 8'h55};
     if (fr.kind == K_NOT_PTP) begin
       f = {f, 8'h08, 8'h00, 8'h45, 8'h00, 8'h00, 8'h2E, 8'h00, 8'h00, 8'h00, 8'h00, 8'h40, 8'h06};
@@ -220,20 +241,34 @@ module tb_rxts;
   endfunction
 
   function automatic void add_frame(input frame_t fr, input int pad);
+    add_frame_ext(fr, pad, 1'b0);
+    add_idles(ipg_idles);
+  endfunction
+
+  // Start on the next four-lane boundary when packed is set, right behind the
+  // previous frame. A frame without its terminate keeps its first keep octets
+  // and ends at whatever follows, an idle or the next frame's start.
+  function automatic void add_frame_ext(input frame_t fr, input int pad, input bit packed_start);
     byte unsigned f[$];
     int pos;
     build_frame(f, fr, pad);
+    if (fr.keep == 0) f.delete();
+    else if (fr.keep > 0 && fr.keep < f.size()) f = f[0:fr.keep-1];
+    if (packed_start) begin
+      while ((lanes.size() % 4) != 0) lanes.push_back({1'b1, `MTO_XGMII_IDLE});
+      fr.lane4 = (lanes.size() % 8) == 4;
+    end
     while ((lanes.size() % 8) != (fr.lane4 ? 4 : 0)) lanes.push_back({1'b1, `MTO_XGMII_IDLE});
     lanes.push_back({1'b1, `MTO_XGMII_START});
     repeat (6) lanes.push_back({1'b0, `MTO_XGMII_PRE});
     lanes.push_back({1'b0, `MTO_XGMII_SFD});
     pos = $urandom_range(20, 50);
     foreach (f[i]) begin
-      if (fr.kind == K_ABORT && i == pos) lanes.push_back({1'b1, `MTO_XGMII_ERROR});
+      if (fr.kind == K_ABORT && fr.term && i == pos) lanes.push_back({1'b1, `MTO_XGMII_ERROR});
       else lanes.push_back({1'b0, f[i]});
     end
-    lanes.push_back({1'b1, `MTO_XGMII_TERM});
-    add_idles(ipg_idles);
+    if (!fr.term) fr.kind = K_ABORT;
+    else lanes.push_back({1'b1, `MTO_XGMII_TERM});
     frames.push_back(fr);
   endfunction
 
@@ -245,6 +280,10 @@ module tb_rxts;
     fr.msg_type = `MTO_MSG_SYNC;
     fr.lane4 = 1'($urandom);
     fr.lost = 1'b0;
+    fr.tiny = -1;
+    fr.term = 1'b1;
+    fr.keep = -1;
+    fr.skipped = 1'b0;
     if (r < 30) fr.kind = K_EVENT;
     else if (r < 45) begin
       fr.kind = K_EVENT;
@@ -263,6 +302,33 @@ module tb_rxts;
     repeat (n) begin
       add_frame(random_frame(), 0);
       add_idles(8 * $urandom_range(0, gap_max));
+    end
+  endfunction
+
+  // Good event frames among runts, frames with no terminate, starts right
+  // behind the previous frame and error characters
+  function automatic void add_malformed(input int n);
+    repeat (n) begin
+      frame_t fr = random_frame();
+      int r = $urandom_range(0, 99);
+      bit packed_start = ($urandom_range(0, 3) != 0);
+      byte unsigned f[$];
+      if (r < 30) begin
+        fr.kind = K_EVENT;
+        fr.msg_type = $urandom_range(0, 1) ? `MTO_MSG_SYNC : `MTO_MSG_DELAY_REQ;
+      end else if (r < 55) begin
+        // Keep the octets up to a four-lane boundary and no terminate
+        if (fr.kind == K_RUNT || fr.kind == K_ABORT) fr.kind = K_EVENT;
+        build_frame(f, fr, 0);
+        fr.term = 1'b0;
+        fr.keep = 4 * $urandom_range(0, f.size() / 4);
+      end else if (r < 85) begin
+        fr.term = $urandom_range(0, 1);
+        fr.tiny = fr.term ? $urandom_range(0, 12) : 4 * $urandom_range(0, 3);
+        fr.kind = (fr.tiny >= 4) ? K_RUNT : K_BAD_FCS;
+      end
+      add_frame_ext(fr, 0, packed_start);
+      if (!packed_start) add_idles($urandom_range(0, 12));
     end
   endfunction
 
@@ -331,6 +397,9 @@ module tb_rxts;
   bit sof_pending = 1'b0;
   bit sof_check = 1'b0;
   int sof_in_flush = 0;
+  longint last_taken = -100;
+  longint prev_taken = -100;
+  int skipped_frames = 0;
 
   // RX side: drive words, note the receiving edge of each SOF word
   always @(posedge rx_clk) begin : rx_side
@@ -357,12 +426,25 @@ module tb_rxts;
         void'(sof_ids.pop_back());
         rx_frame_cnt--;
         sof_in_flush++;
+        last_taken = prev_taken;
       end
+    end
+    if (rx_rst_drive) last_taken = -100;
+
+    // An SOF less than SOF_GAP cycles after the last taken one gets no item
+    if (sof_pending && rx_cyc - last_taken < SOF_GAP) begin
+      sof_pending = 1'b0;
+      frames[next_sof].skipped = 1'b1;
+      if (frames[next_sof].kind inside {K_EVENT, K_GENERAL}) exp_cnt[8]++;
+      next_sof++;
+      skipped_frames++;
     end
 
     // This edge receives the SOF word driven in the previous cycle
     if (sof_pending) begin
       sof_pending = 1'b0;
+      prev_taken = last_taken;
+      last_taken = rx_cyc;
       phase = $realtime - rise_time;
       it.id = next_sof;
       it.m = rise_m;
@@ -444,6 +526,7 @@ module tb_rxts;
       if ($urandom_range(0, 5) == 0)
         frames[it.id].mts_ts[45:0] = 46'(SECOND - longint'($urandom_range(1, 90000)));
       frames[it.id].mts_gen = 8'($urandom);
+      frames[it.id].mts_pstep = {$urandom, 16'($urandom)};
       frames[it.id].mts_coarse = 1'($urandom);
       returns.push_back(r);
     end
@@ -500,15 +583,18 @@ module tb_rxts;
         exp_ts = ts_add(fr.mts_ts, ofs);
         check(
             ts == exp_ts && m_rec[`MTO_RXR_GEN] == fr.mts_gen &&
-                  m_rec[`MTO_RXR_COARSE] == fr.mts_coarse,
+                  m_rec[`MTO_RXR_COARSE] == fr.mts_coarse &&
+                  m_rec[`MTO_RXR_PSTEP] == fr.mts_pstep,
             $sformatf(
-            "record ts %h gen %0d coarse %0d, expected ts %h gen %0d coarse %0d",
+            "record ts %h gen %0d coarse %0d pstep %h, expected ts %h gen %0d coarse %0d pstep %h",
             ts,
             m_rec[`MTO_RXR_GEN],
             m_rec[`MTO_RXR_COARSE],
+            m_rec[`MTO_RXR_PSTEP],
             exp_ts,
             fr.mts_gen,
-            fr.mts_coarse
+            fr.mts_coarse,
+            fr.mts_pstep
             ));
         if (longint'(fr.mts_ts[45:0]) + ofs < 0) borrow_records++;
         if (longint'(fr.mts_ts[45:0]) + ofs >= SECOND) carry_records++;
@@ -530,7 +616,8 @@ module tb_rxts;
     end
 
     for (int k = 0; k < 9; k++) got_cnt[k] += cnt_inc[k];
-    if (dut.pend_reg == 2'd2) overlap_cycles++;
+    if (dut.pend_reg >= 2'd2) overlap_cycles++;
+    if (dut.pend_reg == 2'd3) three_open_cycles++;
     if (dut.stale_cnt_reg != 0) stale_cycles++;
 
     // Merged timestamps due in this cycle
@@ -540,12 +627,15 @@ module tb_rxts;
       s_mts_valid <= 1'b1;
       s_mts_ts <= fr.mts_ts;
       s_mts_gen <= fr.mts_gen;
+      s_mts_pstep <= fr.mts_pstep;
       s_mts_coarse <= fr.mts_coarse;
       s_mts_tag <= r.tag;
       if (!fr.lost && (fr.kind == K_EVENT || fr.kind == K_GENERAL)) rec_ids.push_back(r.id);
     end else begin
       s_mts_valid <= 1'b0;
       s_mts_ts <= 'x;
+      s_mts_gen <= 'x;
+      s_mts_pstep <= 'x;
       s_mts_tag <= 'x;
     end
     merge_model(n);
@@ -674,6 +764,7 @@ module tb_rxts;
     s_mts_valid = 1'b0;
     s_mts_ts = '0;
     s_mts_gen = '0;
+    s_mts_pstep = '0;
     s_mts_coarse = 1'b0;
     s_mts_tag = '0;
     cfg_rx_lat = '0;
@@ -773,6 +864,34 @@ module tb_rxts;
       check_counters("RX reset in a Sync");
     end
     check(sof_in_flush > 0, "no frame started while a crossing was in flush");
+
+    // Malformed streams, with every frame accounted for once
+    $display("[%0d] malformed streams", cyc);
+    begin
+      int cnt_before[9];
+      int not_ptp;
+      int sum;
+      not_ptp = 0;
+      sum = 0;
+      first = frames.size();
+      cnt_before = got_cnt;
+      add_idles(16);
+      add_malformed(3000);
+      count_statuses(first);
+      run_until_idle();
+      drain_host();
+      check_counters("malformed");
+      for (int id = first; id < frames.size(); id++) if (frames[id].kind == K_NOT_PTP) not_ptp++;
+      foreach (got_cnt[k]) if (k == 0 || (k >= 3 && k <= 8)) sum += got_cnt[k] - cnt_before[k];
+      $display(
+          "[%0d] malformed: frames %0d, counted %0d, not PTP %0d, without an item %0d, three frames open %0d cycles",
+          cyc, frames.size() - first, sum, not_ptp, skipped_frames, three_open_cycles);
+      check(sum + not_ptp == frames.size() - first, $sformatf(
+            "malformed: counters add up to %0d of %0d frames", sum + not_ptp, frames.size() - first
+            ));
+      check(three_open_cycles > 0, "never three frames open");
+      check(skipped_frames > 0, "no SOF came too soon for an item");
+    end
 
     // Core reset in the middle of a long frame: its result is an orphan
     $display("[%0d] core reset mid-frame", cyc);
