@@ -175,12 +175,15 @@ k    Name               Counts
 5    RX_RUNT            RX frames with status RUNT
 6    RX_MALFORMED       RX frames with status MALFORMED
 7    RX_GENERAL         RX general messages passed to the exchange
-8    RX_ORPHAN          SFD items or results dropped without a partner
+8    RX_ORPHAN          SFD items or results dropped without a partner,
+                        and OK frames that started less than 9 words after
+                        the last timestamped SOF
 9    TX_SEEN            TX event records offered to the record FIFO
 10   TX_DROP            TX event records dropped because the FIFO was full
 11   TX_READ            TX records popped
 12   TX_BAD             TX frames with status BAD_FCS, ABORT, RUNT or
-                        MALFORMED
+                        MALFORMED, and frames that started while two
+                        earlier frames held both timestamp slots
 ===  =================  ==================================================
 
 Slots k = 13 to 15 have no counter and read as zero.

@@ -404,30 +404,45 @@ RX path (``mto_rxts``, one per port)
 
 The RX domain passes ``s_rx_*`` to ``m_rx_*`` with a fixed latency of 2
 ``rx_clk`` cycles and drives Idle while ``rx_rst`` is high. In parallel the
-parser runs on the input word. At each SOF the RX domain writes an SFD item
-into the SFD FIFO, and at each end of frame it writes a result into the result
-FIFO. Both FIFOs are ``mto_async_fifo`` instances with four entries.
+parser runs on the input word. At the SOF of a taken frame the RX domain
+writes an SFD item into the SFD FIFO, and at its end it writes a result into
+the result FIFO. A frame that is not taken sends only its status, through the
+status FIFO. All three FIFOs are ``mto_async_fifo`` instances.
 
-=======  =====  ==========================================================
-FIFO     Width  Entry
-=======  =====  ==========================================================
-SFD      17     ``{frame[3:0], cnt_rise[5:0], cnt_fall[5:0], lane4}``
-Result   359    ``{frame[3:0], has_sof, status[2:0], event, msg[349:0]}``
-=======  =====  ==========================================================
+=======  =======  =====  ====================================================
+FIFO     Entries  Width  Entry
+=======  =======  =====  ====================================================
+SFD      4        17     ``{frame[3:0], cnt_rise[5:0], cnt_fall[5:0], lane4}``
+Result   4        358    ``{frame[3:0], status[2:0], event, msg[349:0]}``
+Status   16       4      ``{orphan, status[2:0]}``
+=======  =======  =====  ====================================================
 
-``frame`` is a 4-bit counter incremented at each SOF and cleared by
-``rx_rst``. An SOF is taken only while neither FIFO is in flush. A frame that
-starts during the flush after ``rx_rst`` gets no number and no item, and its
-result has ``has_sof`` = 0. Without this, the item of such a frame would be
-refused by the SFD FIFO while its result, written later, would get through and
-be counted as an orphan. The ``m_eof`` of a frame can come after the ``m_sof`` of the next
-one, so up to two frames are open at a time. A result takes the number of the
-oldest open frame. A third SOF closes the oldest frame without a result, so
-a frame whose end was lost cannot shift the numbering of later frames. A
-frame that ends before its SOF (in the preamble) gives a result with
-``has_sof`` = 0, which is counted by its status and takes no part in the
-pairing. The result is written one cycle after ``m_eof`` so that it never
-enters its FIFO ahead of its own item.
+``frame`` is a 4-bit counter incremented at each taken SOF and cleared by
+``rx_rst``. An SOF is taken when neither the SFD FIFO nor the result FIFO is
+in flush and the last taken SOF is at least 9 ``rx_clk`` cycles back. A frame
+that starts in the flush after ``rx_rst`` is not taken, because its item
+would be refused while its result, written later, would get through and be
+counted as an orphan. The SOFs of frames of 64 octets or more are always 9
+words apart or more, so the spacing rule only affects a frame that follows a
+runt or a frame cut short. It keeps the SFD, result and merge queues within
+the sizes they have for the minimum frame spacing.
+
+A frame ends at its first control character, and its ``m_eof`` can come after
+the ``m_sof`` of the next one, so up to three frames are open at a time (three
+only when the middle one lasts a single word). The RX domain keeps, for every
+open frame in order, whether it was taken and whether it kept the spacing. At
+``m_eof`` the oldest open frame ends. If it was taken, its result takes the
+number of the oldest open taken frame and is written one cycle after
+``m_eof``, so that it never enters its FIFO ahead of its own item. If it was
+not taken, its status is written to the status FIFO when it is BAD_FCS,
+ABORT, RUNT or MALFORMED, and an OK frame that was not taken because of the
+spacing is written with ``orphan`` set. A frame not taken during a flush and
+with status OK or NOT_PTP sends nothing.
+
+The status FIFO is read whenever no result is done and no queue entry is
+dropped in that cycle, so no counter gets two pulses at once. It can refuse a
+write only in a long run of frames of one word each, which it cannot drain
+faster than they come, and such a status is not counted.
 
 Each bit of ``gray_rise`` and ``gray_fall`` passes through its own
 ``mto_sync_bit``, which is legal because the counters are Gray coded. The
@@ -443,9 +458,10 @@ clocks slip against each other.
 The item is written at RX edge e + 2, crosses three pointer flops and is
 registered once more. With m the core cycle that contains edge e,
 ``m_sfd_valid`` is high in cycle m + 7 at the latest, or m + 8 when the first
-pointer flop resolves late. This leaves eight cycles to ``MTO_HIST_D``. At the minimum frame spacing each crossing holds at
-most two entries, and the checker asserts that neither FIFO refuses a write
-outside a flush.
+pointer flop resolves late. This leaves eight cycles to ``MTO_HIST_D``.
+Because taken SOFs are 9 cycles apart or more, the SFD and result FIFOs each
+hold at most two entries, and the checker asserts that neither refuses a
+write outside a flush.
 
 The core side pops every SFD item at once, passes it to ``mto_ddmtd`` and
 notes its lane by frame number. The latency term for both lanes
@@ -453,7 +469,9 @@ notes its lane by frame number. The latency term for both lanes
 together with ``cfg_gen``, which becomes the record's ``cfg_gen``. Each merged
 timestamp then passes three stages (select the term, add it below the second,
 wrap the nanoseconds with a carry or borrow into the seconds) into a
-four-entry queue, so the queue holds final timestamps.
+four-entry queue, so the queue holds final timestamps. ``s_mts_gen`` and
+``s_mts_pstep`` travel with the timestamp and go into ``MTO_RXR_GEN`` and
+``MTO_RXR_PSTEP`` of the record.
 
 One result at a time is held and compared with the queue head by the 4-bit
 difference ``d = frame(result) - frame(head)``:
@@ -461,7 +479,6 @@ difference ``d = frame(result) - frame(head)``:
 ==========================================  ===============================
 Condition                                   Action
 ==========================================  ===============================
-``has_sof`` = 0                             Result done, no pairing
 d = 0                                       Paired, result and head done
 d = 1 to 7 (head older)                     Head dropped as orphan
 d = 8 to 15 (head newer)                    Result dropped as orphan
@@ -493,10 +510,11 @@ Signal (core side)     Dir  Width      Meaning
 ``s_mts_valid``        in   1          Merged timestamp
 ``s_mts_ts``           in   94         TOD at the SOF edge
 ``s_mts_gen``          in   8          Generation of that TOD
+``s_mts_pstep``        in   48         Pending step that came with that TOD
 ``s_mts_coarse``       in   1          No valid phase was available
 ``s_mts_tag``          in   4          Frame number
 ``m_rec_valid``        out  1          Record to the exchange
-``m_rec``              out  462        ``MTO_RXR_*``
+``m_rec``              out  510        ``MTO_RXR_*``
 ``cfg_rx_lat``         in   32         Active ``RX_LAT``
 ``cfg_gen``            in   8          Active generation
 ``fifo_pop``           in   1          Pop the host record FIFO
@@ -507,7 +525,9 @@ Signal (core side)     Dir  Width      Meaning
 
 Bit k of ``cnt_inc`` is counter k of the per-port counter table. Bits 0 to 2
 come from the record FIFO. Bits 3 to 6 pulse when a result with that status
-is done, bit 7 with each general record and bit 8 with each orphan.
+is done or such a status is read from the status FIFO, bit 7 with each
+general record and bit 8 with each orphan, including a status read with
+``orphan`` set.
 
 TX path (``mto_txts``, one per port)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -528,12 +548,13 @@ Signal                     Dir  Width  Meaning
 ``m_tx_ctrl``              out  8      MII control to the PCS
 ``tod_la``                 in   94     TOD of the edge 12 cycles ahead
 ``tod_la_gen``             in   8      Generation of ``tod_la``
+``tod_la_pstep``           in   48     Pending step with ``tod_la``
 ``cfg_tx_lat``             in   32     Active ``TX_LAT``
 ``cfg_gen``                in   8      Active generation
 ``cfg_one_step_en``        in   1      Active ``TX_CTRL.one_step_en`` bit
 ``cfg_one_step_norec``     in   1      Active ``TX_CTRL.one_step_norec`` bit
 ``m_rec_valid``            out  1      Record to the exchange
-``m_rec``                  out  138    ``MTO_TXR_*``
+``m_rec``                  out  186    ``MTO_TXR_*``
 ``fifo_pop``               in   1      Pop the host record FIFO
 ``fifo_data``              out  123    Head entry (``MTO_HREC_*``)
 ``fifo_level``             out  7      Entries
@@ -548,18 +569,28 @@ gives ``m_sof`` in cycle c + 1 and leaves on ``m_tx_data`` in cycle c + 13,
 launched by edge c + 13. In cycle c + 1 ``tod_la`` is TOD(c + 1 + 12), the
 TOD of that launch edge, so ``MTO_TX_LA`` equals ``MTO_TX_LAT`` minus the
 parser latency. In that cycle the path captures ``tod_la``, ``tod_la_gen``,
-``cfg_gen``, ``cfg_one_step_en``, ``cfg_one_step_norec`` and the sum of
-``TX_LAT`` and the lane offset. Two stages add the sum below the second and
-wrap the nanoseconds with a carry into the seconds. The timestamp waits in one
-of two frame slots, because a frame can start before the previous one has
-ended. A third SOF reuses the oldest slot.
+``tod_la_pstep``, ``cfg_gen``, ``cfg_one_step_en``, ``cfg_one_step_norec``
+and the sum of ``TX_LAT`` and the lane offset. Two stages add the sum below
+the second and wrap the nanoseconds with a carry into the seconds. The
+timestamp waits in one of two frame slots, because a frame can start before
+the previous one has ended.
 
-In the cycle after an ``m_eof`` with status OK and an event message, the path
-emits the record (``MTO_TXR_*``, with ``gen`` from ``tod_la_gen``) to
-``mto_exch`` and pushes the host record (``MTO_HREC_*``, coarse 0) into the TX
-record FIFO. ``cnt_inc`` bits 0 to 2 are TX_SEEN, TX_DROP and TX_READ from the
-record FIFO, and bit 3 (TX_BAD) pulses once for each ``m_eof`` with status BAD_FCS,
-ABORT, RUNT or MALFORMED.
+A frame ends at its first control character, so up to three frames can be
+open at a time, and three only when the middle one lasts a single word. The
+path numbers the open frames in order and gives a frame a slot at its
+``m_sof`` when one is free, counting a slot released by an ``m_eof`` in the
+same cycle as free. A frame that finds both slots held gets none. It gives no
+record, it is never edited, and its ``m_eof`` pulses TX_BAD whatever its
+status. No slot is ever taken from an open frame, so every record carries the
+timestamp of its own frame.
+
+In the cycle after an ``m_eof`` of a frame that holds a slot, with status OK
+and an event message, the path emits the record (``MTO_TXR_*``, with ``gen``
+from ``tod_la_gen`` and ``pstep`` from ``tod_la_pstep``) to ``mto_exch`` and
+pushes the host record (``MTO_HREC_*``, coarse 0) into the TX record FIFO.
+``cnt_inc`` bits 0 to 2 are TX_SEEN, TX_DROP and TX_READ from the record
+FIFO, and bit 3 (TX_BAD) pulses once for each ``m_eof`` with status BAD_FCS,
+ABORT, RUNT or MALFORMED or of a frame without a slot.
 
 When ``cfg_one_step_norec`` was set at the SOF of an edited frame, that frame
 gives neither a record nor a host record, and it is counted in neither TX_SEEN
@@ -570,12 +601,12 @@ whose status is bad.
 One-step editing
 ^^^^^^^^^^^^^^^^
 
-A frame is edited when ``cfg_one_step_en`` was set at its SOF, the parser
-flags it with ``m_one_step`` (a PTPv2 Sync with twoStepFlag clear and a
-messageLength of at least 44, over Ethernet or IPv4 UDP) and it is long
-enough. IPv6 frames and IPv4 fragments are never edited. The edit writes the
-frame's TX timestamp, which is the same value that goes into its record, into
-these octets, offsets being from the PTP header:
+A frame is edited when it holds a slot, ``cfg_one_step_en`` was set at its
+SOF, the parser flags it with ``m_one_step`` (a PTPv2 Sync with twoStepFlag
+clear and a messageLength of at least 44, over Ethernet or IPv4 UDP) and it
+is long enough. IPv6 frames and IPv4 fragments are never edited. The edit
+writes the frame's TX timestamp, which is the same value that goes into its
+record, into these octets, offsets being from the PTP header:
 
 =================  ======  ================================================
 Field              Octets  New value
