@@ -55,6 +55,9 @@ module mto_top #(
   wire                      cfg_time_en;
   wire                      cfg_align_en;
   wire [2:0]                cfg_ref_port;
+  wire                      cfg_cand_en;
+  wire [2:0]                cfg_cand_port;
+  wire [79:0]               cfg_cand_master_id;
   wire [7:0]                cfg_domain;
   wire [79:0]               cfg_master_id;
   wire [63:0]               cfg_own_clock_id;
@@ -106,8 +109,17 @@ module mto_top #(
   wire [`MTO_GEN_W-1:0]     tod_la_gen;
   wire [`MTO_TS_W-1:0]      hist_tod;
   wire [`MTO_GEN_W-1:0]     hist_gen;
+  wire [`MTO_PSTEP_W-1:0]   tod_la_pstep;
+  wire [`MTO_PSTEP_W-1:0]   hist_pstep;
   wire [31:0]               tod_res;
+  wire [63:0]               pstep_rem;
   wire [63:0]               slew_rem;
+
+  // Pending step and switchover of a commit
+  wire                      pstep_valid;
+  wire [63:0]               pstep_add;
+  wire                      commit_handover;
+  wire                      sts_switchover;
 
   // Servo commands
   wire                      epoch;
@@ -129,6 +141,7 @@ module mto_top #(
   wire [P-1:0]              mts_valid;
   wire [`MTO_TS_W*P-1:0]    mts_ts;
   wire [`MTO_GEN_W*P-1:0]   mts_gen;
+  wire [`MTO_PSTEP_W*P-1:0] mts_pstep;
   wire [P-1:0]              mts_coarse;
   wire [4*P-1:0]            mts_tag;
   wire [`MTO_PH_W*P-1:0]    ph;
@@ -152,7 +165,8 @@ module mto_top #(
   wire [`MTO_HREC_W*P-1:0]  tx_fifo_data;
   wire [7*P-1:0]            tx_fifo_level;
   wire [16*P-1:0]           cnt_inc_port;
-  wire [7:0]                cnt_inc_exch;
+  wire [9:0]                cnt_inc_exch;
+  wire [9:0]                cand_cnt_inc;
 
   // Exchange to servo and status
   wire                      ofs_valid;
@@ -162,6 +176,11 @@ module mto_top #(
   wire                      sts_ofs_big;
   wire [31:0]               sts_big_sec;
   wire [31:0]               sts_big_ns;
+  wire                      sts_ref_valid;
+  wire                      sts_cand_valid;
+  wire [63:0]               sts_cand_ofs;
+  wire [31:0]               sts_cand_mpd;
+  wire                      cand_ofs_valid;
   wire [2:0]                sts_servo_state;
   wire                      sts_locked;
   wire                      sts_aligned;
@@ -232,7 +251,13 @@ module mto_top #(
     .cfg_tx_lat         (cfg_tx_lat),
     .cfg_asym           (cfg_asym),
     .cfg_gen            (cfg_gen),
+    .cfg_cand_en        (cfg_cand_en),
+    .cfg_cand_port      (cfg_cand_port),
+    .cfg_cand_master_id (cfg_cand_master_id),
     .commit_applied     (commit_applied),
+    .commit_handover    (commit_handover),
+    .pstep_valid        (pstep_valid),
+    .pstep_add          (pstep_add),
     .step_valid         (step_valid),
     .step_sec           (step_sec),
     .step_ns            (step_ns),
@@ -254,6 +279,12 @@ module mto_top #(
     .sts_ofs_big        (sts_ofs_big),
     .sts_big_sec        (sts_big_sec),
     .sts_big_ns         (sts_big_ns),
+    .sts_cand_valid     (sts_cand_valid),
+    .sts_cand_ofs       (sts_cand_ofs),
+    .sts_cand_mpd       (sts_cand_mpd),
+    .sts_ref_valid      (sts_ref_valid),
+    .pstep_rem          (pstep_rem),
+    .sts_switchover     (sts_switchover),
     .sts_link           (link),
     .sts_ph_ok          (ph_ok),
     .sts_in_range       (in_range),
@@ -261,6 +292,7 @@ module mto_top #(
     .sts_fdet           (fdet),
     .cnt_inc_port       (cnt_inc_port),
     .cnt_inc_exch       (cnt_inc_exch),
+    .cand_cnt_inc       (cand_cnt_inc),
     .rx_fifo_data       (rx_fifo_data),
     .rx_fifo_level      (rx_fifo_level),
     .rx_fifo_pop        (rx_fifo_pop),
@@ -294,6 +326,8 @@ module mto_top #(
     .step_sec          (step_sec),
     .step_ns           (step_ns),
     .step_frac         (step_frac),
+    .pstep_valid       (pstep_valid),
+    .pstep_add         (pstep_add),
     .tod_sec           (m_tod_sec),
     .tod_ns            (m_tod_ns),
     .tod_frac          (m_tod_frac),
@@ -301,8 +335,11 @@ module mto_top #(
     .tod_la_gen        (tod_la_gen),
     .hist_tod          (hist_tod),
     .hist_gen          (hist_gen),
+    .tod_la_pstep      (tod_la_pstep),
+    .hist_pstep        (hist_pstep),
     .tod_res           (tod_res),
     .slew_rem          (slew_rem),
+    .pstep_rem         (pstep_rem),
     .pps               (pps),
     .per_out           (per_out)
   );
@@ -337,6 +374,7 @@ module mto_top #(
     .cfg_unalign_thr    (cfg_unalign_thr),
     .cfg_exch_timeout   (cfg_exch_timeout),
     .commit_applied     (commit_applied),
+    .commit_handover    (commit_handover),
     .epoch              (epoch),
     .ph                 (ph),
     .ph_ok              (ph_ok),
@@ -347,7 +385,6 @@ module mto_top #(
     .stopped            (stopped),
     .link               (link),
     .tod_res            (tod_res),
-    .slew_rem           (slew_rem),
     .ofs_valid          (ofs_valid),
     .ofs                (ofs),
     .slew_valid         (slew_valid),
@@ -367,7 +404,8 @@ module mto_top #(
     .sts_ffw            (sts_ffw),
     .sts_trim           (sts_trim),
     .sts_phase_err      (sts_phase_err),
-    .sts_residue        (sts_residue)
+    .sts_residue        (sts_residue),
+    .sts_switchover     (sts_switchover)
   );
 
   // Exchange
@@ -386,6 +424,11 @@ module mto_top #(
     .cfg_reseed_cnt   (cfg_reseed_cnt),
     .cfg_dly_filt     (cfg_dly_filt),
     .cfg_gen          (cfg_gen),
+    .cfg_cand_en        (cfg_cand_en),
+    .cfg_cand_port      (cfg_cand_port),
+    .cfg_cand_master_id (cfg_cand_master_id),
+    .cfg_exch_timeout (cfg_exch_timeout),
+    .epoch            (epoch),
     .reseed           (exch_reseed),
     .s_rx_valid       (rx_rec_valid),
     .s_rx_rec         (rx_rec),
@@ -398,7 +441,13 @@ module mto_top #(
     .sts_ofs_big      (sts_ofs_big),
     .sts_big_sec      (sts_big_sec),
     .sts_big_ns       (sts_big_ns),
-    .cnt_inc          (cnt_inc_exch)
+    .cnt_inc          (cnt_inc_exch),
+    .cand_ofs_valid   (cand_ofs_valid),
+    .sts_cand_valid   (sts_cand_valid),
+    .sts_cand_ofs     (sts_cand_ofs),
+    .sts_cand_mpd     (sts_cand_mpd),
+    .sts_ref_valid    (sts_ref_valid),
+    .cand_cnt_inc     (cand_cnt_inc)
   );
 
   // DDMTD phase detection and coarse-fine merge
@@ -420,10 +469,12 @@ module mto_top #(
     .m_mts_valid    (mts_valid),
     .m_mts_ts       (mts_ts),
     .m_mts_gen      (mts_gen),
+    .m_mts_pstep    (mts_pstep),
     .m_mts_coarse   (mts_coarse),
     .m_mts_tag      (mts_tag),
     .hist_tod       (hist_tod),
     .hist_gen       (hist_gen),
+    .hist_pstep     (hist_pstep),
     .cfg_dgl_win    (cfg_dgl_win),
     .ph             (ph),
     .ph_ok          (ph_ok),
@@ -470,6 +521,7 @@ module mto_top #(
         .s_mts_valid    (mts_valid[p]),
         .s_mts_ts       (mts_ts[`MTO_TS_W*p +: `MTO_TS_W]),
         .s_mts_gen      (mts_gen[`MTO_GEN_W*p +: `MTO_GEN_W]),
+        .s_mts_pstep    (mts_pstep[`MTO_PSTEP_W*p +: `MTO_PSTEP_W]),
         .s_mts_coarse   (mts_coarse[p]),
         .s_mts_tag      (mts_tag[4*p +: 4]),
         .m_rec_valid    (rx_rec_valid[p]),
@@ -494,6 +546,7 @@ module mto_top #(
         .m_tx_ctrl          (m_tx_ctrl[8*p +: 8]),
         .tod_la             (tod_la),
         .tod_la_gen         (tod_la_gen),
+        .tod_la_pstep       (tod_la_pstep),
         .cfg_tx_lat         (cfg_tx_lat[32*p +: 32]),
         .cfg_gen            (cfg_gen),
         .cfg_one_step_en    (cfg_one_step_en[p]),

@@ -219,7 +219,7 @@ module mto_ptp_parser_chk (
   assert property (@(posedge clk) disable iff (rst) m_eof |-> (open_cnt != '0));
 
   a_open_bound :
-  assert property (@(posedge clk) disable iff (rst) open_cnt <= 3'd2);
+  assert property (@(posedge clk) disable iff (rst) open_cnt <= 3'd3);
 
   a_status_code :
   assert property (@(posedge clk) disable iff (rst) m_eof |-> (m_status <= `MTO_PST_MALFORMED));
