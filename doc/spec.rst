@@ -1421,6 +1421,14 @@ Time loop (o in 2^-16 ns)::
 ``I_t`` takes ``t_try``, except that it keeps its value when k_t < 0 and
 t_try > A_t, or k_t > 0 and t_try < -A_t.
 
+The only rounding in a phase-locked update is in ``gain()`` with a positive
+shift, which is within 1/2 LSB of the exact product. Compared with a
+floating-point loop that has the same gains, no limits and the same phase
+samples, and that starts from the same ``sp``, ``I_f`` and FFW, the FFW of
+the k-th phase-locked update after a phase step or a frequency ramp must
+therefore lie within (k + 1)/2 LSB (2^-48), as long as neither FFW limit is
+reached and ``FREQ_KP`` does not change.
+
 Gain changes
 ^^^^^^^^^^^^
 

@@ -9,6 +9,9 @@ localparam int XC_DLY_OUTLIER = 4;
 localparam int XC_OFS_OUTLIER = 5;
 localparam int XC_RESEED = 6;
 localparam int XC_OFFSETS = 7;
+localparam int XC_DREQ_EVICT = 8;
+localparam int XC_DREQ_EXPIRE = 9;
+localparam int XC_W = 10;
 
 // Result latencies from the presenting cycle
 localparam int XL_FILTERED = 2;
@@ -17,6 +20,12 @@ localparam int XL_BIG = 9;
 localparam int XL_DLY = 13;
 localparam int XL_MPD_F = 14;
 localparam int XL_OFS = 15;
+
+// Delay_Req table
+localparam int DREQ_ENTRIES = 4;
+
+// Cycles after an epoch by which all of its DREQ_EXPIRE pulses have been emitted
+localparam int XL_EXPIRE_SPAN = DREQ_ENTRIES;
 
 typedef struct {
   int          ref_port;
@@ -29,6 +38,11 @@ typedef struct {
   logic [7:0]  reseed_cnt;
   logic [3:0]  dly_filt;
   logic [7:0]  gen;
+  logic [15:0] exch_timeout;
+  logic        cand_en;
+  int          cand_port;
+  logic [79:0] cand_master_id;
+  logic [31:0] cand_asym;
 } exch_cfg_t;
 
 typedef struct {
@@ -39,8 +53,42 @@ typedef struct {
   logic               sts_ofs_big;
   logic [31:0]        sts_big_sec;
   logic [31:0]        sts_big_ns;
-  logic [7:0]         cnt_inc;
+  logic [XC_W-1:0]    cnt_inc;
+  logic               sts_ref_valid;
+  logic               cand_ofs_valid;
+  logic               sts_cand_valid;
+  logic signed [63:0] sts_cand_ofs;
+  logic [31:0]        sts_cand_mpd;
+  logic [XC_W-1:0]    cand_cnt_inc;
 } exch_out_t;
+
+// Configuration of one channel
+typedef struct {
+  int          port;
+  logic [7:0]  domain;
+  logic [79:0] master_id;
+  logic [79:0] req_id;
+  logic [31:0] asym;
+  logic [31:0] dly_gate;
+  logic [31:0] ofs_gate;
+  logic [7:0]  reseed_cnt;
+  logic [3:0]  dly_filt;
+  logic [7:0]  gen;
+  logic [15:0] exch_timeout;
+} chan_cfg_t;
+
+// Outputs of one channel
+typedef struct {
+  logic               ofs_valid;
+  logic signed [63:0] ofs;
+  logic signed [63:0] sts_ofs;
+  logic [31:0]        sts_mpd;
+  logic               sts_ofs_big;
+  logic [31:0]        sts_big_sec;
+  logic [31:0]        sts_big_ns;
+  logic [XC_W-1:0]    cnt_inc;
+  logic               sts_valid;
+} chan_out_t;
 
 // Scheduled event kinds
 localparam int XE_COUNT = 0;
@@ -67,10 +115,20 @@ typedef struct {
   logic [31:0]        big_ns;
 } exch_diff_t;
 
-// Difference A - B - C of two {sec, ns, frac} timestamps
+// One Delay_Req table entry
+typedef struct {
+  bit                 valid;
+  logic [15:0]        seq;
+  ts_t                t3;
+  logic signed [47:0] p3;
+  int                 age;
+  longint             written;
+} dreq_entry_t;
+
+// Difference A - B - C + Q of two {sec, ns, frac} timestamps, Q in 2^-16 ns
 function automatic exch_diff_t exch_difference(
     logic [47:0] a_sec, logic [31:0] a_ns, logic [15:0] a_frac, logic [47:0] b_sec,
-    logic [31:0] b_ns, logic [15:0] b_frac, logic [63:0] c);
+    logic [31:0] b_ns, logic [15:0] b_frac, logic [63:0] c, wide_t q = 0);
   exch_diff_t r;
   wide_t dsec, dns, d;
   dsec = wide_t'(a_sec) - wide_t'(b_sec);
@@ -79,24 +137,30 @@ function automatic exch_diff_t exch_difference(
   r.big_sec = 32'(sat(dsec, 32));
   r.big_ns = dns[31:0];
   d = (dsec * wide_t'(NS_PER_SEC) + dns) * 65536 + wide_t'(a_frac) - wide_t'(b_frac);
-  d = d - wide_t'(c);
+  d = d - wide_t'(c) + q;
   r.x = d[63:0];
   return r;
 endfunction
 
-class exch_model;
-  int                 num_ports;
+function automatic logic [31:0] mpd_status(logic signed [63:0] mpd_f);
+  if (mpd_f < 0) return 32'd0;
+  if (wide_t'(mpd_f) > 64'hFFFF_FFFF) return 32'hFFFF_FFFF;
+  return mpd_f[31:0];
+endfunction
+
+class exch_chan_model;
+  string              name;
 
   // Pairing state
   bit                 held_v;
   logic        [15:0] held_seq;
   ts_t                held_t2;
   logic        [63:0] held_c;
+  logic signed [47:0] held_p2;
   bit                 last_v;
   logic        [15:0] last_seq;
-  bit                 dreq_v;
-  logic        [15:0] dreq_seq;
-  ts_t                dreq_t3;
+  dreq_entry_t        table_q        [DREQ_ENTRIES];
+  longint             writes;
   bit                 ms_v;
   logic signed [63:0] ms;
 
@@ -110,14 +174,12 @@ class exch_model;
   int                 ofs_rej;
 
   // Outputs of the next cycle and the schedule
-  exch_out_t          out;
-  exch_ev_t           events       [$];
+  chan_out_t          out;
+  exch_ev_t           events         [           $];
   int                 filt_backlog;
   int                 filt_prev;
+  int                 expire_backlog;
   longint             cycle;
-  bit                 have_prev;
-  logic        [ 7:0] prev_gen;
-  int                 prev_ref;
 
   // Trace of decisions
   bit                 trace;
@@ -125,9 +187,13 @@ class exch_model;
   // Totals for the report
   longint             n_offsets;
   longint             n_delays;
+  longint             n_evict;
+  longint             n_expire;
+  longint             n_late;
+  longint             n_overwrite;
 
-  function new(int num_ports);
-    this.num_ports = num_ports;
+  function new(string name);
+    this.name = name;
     trace = 0;
     reset();
   endfunction
@@ -140,23 +206,40 @@ class exch_model;
     events.delete();
     filt_backlog = 0;
     filt_prev = 0;
+    expire_backlog = 0;
     cycle = 0;
-    have_prev = 0;
+    writes = 0;
     n_offsets = 0;
     n_delays = 0;
+    n_evict = 0;
+    n_expire = 0;
+    n_late = 0;
+    n_overwrite = 0;
   endfunction
 
-  // Reset, generation or reference change
+  // State cleared by a restart
   function void clear_channel();
     held_v = 0;
     last_v = 0;
-    dreq_v = 0;
+    foreach (table_q[i]) table_q[i] = '{default: 0};
     ms_v = 0;
     mpd_seeded = 0;
     dly_seed = 1;
     ofs_seed = 1;
     dly_rej = 0;
     ofs_rej = 0;
+  endfunction
+
+  // Drop work in flight and start over, keeping mpd_f and ofs_pred
+  function void restart();
+    if (trace && events.size() > 0)
+      $display("exch_model: %s cycle %0d restart, %0d events dropped", name, cycle, events.size());
+    events.delete();
+    filt_backlog = 0;
+    filt_prev = 0;
+    expire_backlog = 0;
+    clear_channel();
+    out.sts_valid = 0;
   endfunction
 
   function void schedule(exch_ev_t ev);
@@ -208,7 +291,7 @@ class exch_model;
   endfunction
 
   // Run one event whose results appear in the next cycle
-  function void run_event(exch_ev_t ev, exch_cfg_t cfg);
+  function void run_event(exch_ev_t ev, chan_cfg_t cfg);
     bit reseeded;
     int verdict;
     wide_t mpd, d, o, q;
@@ -229,7 +312,8 @@ class exch_model;
         if (reseeded) out.cnt_inc[XC_RESEED] = 1;
         if (trace)
           $display(
-              "exch_model: cycle %0d delay mpd %0d mpd_f %0d verdict %0d filt %0d",
+              "exch_model: %s cycle %0d delay mpd %0d mpd_f %0d verdict %0d filt %0d",
+              name,
               cycle,
               mpd,
               mpd_f,
@@ -263,6 +347,7 @@ class exch_model;
             out.ofs_valid = 1;
             out.ofs = o[63:0];
             out.sts_ofs = o[63:0];
+            out.sts_valid = 1;
             out.cnt_inc[XC_OFFSETS] = 1;
             n_offsets++;
           end
@@ -272,29 +357,43 @@ class exch_model;
     endcase
   endfunction
 
-  // Judge one record of the reference port; returns 1 when it is filtered
   function bit filtered(logic [7:0] domain, logic [7:0] gen, logic [7:0] rec_cfg_gen,
-                        exch_cfg_t cfg);
+                        chan_cfg_t cfg);
     return !(domain == cfg.domain && gen == cfg.gen && rec_cfg_gen == cfg.gen);
   endfunction
 
-  function void rx_record(logic [`MTO_RXR_W-1:0] rec, exch_cfg_t cfg, ref int filt);
+  // Valid table entry of a sequenceId, or -1
+  function int find_entry(logic [15:0] seq);
+    foreach (table_q[i]) if (table_q[i].valid && table_q[i].seq == seq) return i;
+    return -1;
+  endfunction
+
+  function int valid_entries();
+    int n;
+    n = 0;
+    foreach (table_q[i]) n += table_q[i].valid;
+    return n;
+  endfunction
+
+  function void rx_record(logic [`MTO_RXR_W-1:0] rec, chan_cfg_t cfg, ref int filt);
     logic [`MTO_PR_W-1:0] pr;
     logic [3:0] mt;
     logic [15:0] seq;
+    logic signed [47:0] pstep;
     ts_t ts;
     exch_diff_t df;
     exch_ev_t ev;
-    pr  = rec[`MTO_RXR_PR];
-    mt  = pr[`MTO_PR_MSG_TYPE];
+    int i;
+    pr = rec[`MTO_RXR_PR];
+    mt = pr[`MTO_PR_MSG_TYPE];
     seq = pr[`MTO_PR_SEQ_ID];
-    ts  = rec[`MTO_RXR_TS];
+    ts = rec[`MTO_RXR_TS];
+    pstep = rec[`MTO_RXR_PSTEP];
     if (mt != `MTO_MSG_SYNC && mt != `MTO_MSG_FOLLOW_UP && mt != `MTO_MSG_DELAY_RESP) return;
     if (filtered(
             pr[`MTO_PR_DOMAIN], rec[`MTO_RXR_GEN], rec[`MTO_RXR_CFG_GEN], cfg
         ) || pr[`MTO_PR_SRC_ID] != cfg.master_id ||
-            (mt == `MTO_MSG_DELAY_RESP &&
-             pr[`MTO_PR_REQ_ID] != {cfg.own_clock_id, 16'(cfg.ref_port + 1)})) begin
+            (mt == `MTO_MSG_DELAY_RESP && pr[`MTO_PR_REQ_ID] != cfg.req_id)) begin
       filt++;
       return;
     end
@@ -310,34 +409,47 @@ class exch_model;
           held_seq = seq;
           held_t2  = ts;
           held_c   = pr[`MTO_PR_CORR];
+          held_p2  = pstep;
         end else begin
-          sync_pair(ts, pr[`MTO_PR_BODY_SEC], pr[`MTO_PR_BODY_NS], pr[`MTO_PR_CORR]);
+          sync_pair(ts, pstep, pr[`MTO_PR_BODY_SEC], pr[`MTO_PR_BODY_NS], pr[`MTO_PR_CORR]);
         end
       end
       `MTO_MSG_FOLLOW_UP: begin
         if (held_v && held_seq == seq) begin
           held_v = 0;
-          sync_pair(held_t2, pr[`MTO_PR_BODY_SEC], pr[`MTO_PR_BODY_NS], held_c + pr[`MTO_PR_CORR]);
+          sync_pair(held_t2, held_p2, pr[`MTO_PR_BODY_SEC], pr[`MTO_PR_BODY_NS],
+                    held_c + pr[`MTO_PR_CORR]);
         end else count_later(XC_STALE_FUP, cycle + XL_PAIRING);
       end
       default: begin
-        if (dreq_v && dreq_seq == seq) begin
-          dreq_v = 0;
+        i = find_entry(seq);
+        if (i >= 0) begin
+          if (writes - table_q[i].written >= DREQ_ENTRIES) n_late++;
+          table_q[i].valid = 0;
           df = exch_difference(
               pr[`MTO_PR_BODY_SEC],
               pr[`MTO_PR_BODY_NS],
               16'd0,
-              dreq_t3[`MTO_TS_SEC],
-              32'(dreq_t3[`MTO_TS_NS]),
-              dreq_t3[`MTO_TS_FRAC],
-              pr[`MTO_PR_CORR]
+              table_q[i].t3[`MTO_TS_SEC],
+              32'(table_q[i].t3[`MTO_TS_NS]),
+              table_q[i].t3[`MTO_TS_FRAC],
+              pr[`MTO_PR_CORR],
+              -wide_t'(table_q[i].p3)
           );
           if (!df.big && ms_v) begin
             ev = '{default: 0};
             ev.due = cycle + XL_DLY;
             ev.kind = XE_DELAY;
             ev.value = (wide_t'(ms) + wide_t'(df.x)) >>> 1;
-            if (trace) $display("exch_model: cycle %0d delay pair ms %0d sm %0d", cycle, ms, df.x);
+            if (trace)
+              $display(
+                  "exch_model: %s cycle %0d delay pair seq %0d ms %0d sm %0d",
+                  name,
+                  cycle,
+                  seq,
+                  ms,
+                  df.x
+              );
             schedule(ev);
           end
         end else count_later(XC_STALE_DRESP, cycle + XL_PAIRING);
@@ -346,11 +458,20 @@ class exch_model;
   endfunction
 
   // Complete a Sync pair
-  function void sync_pair(ts_t t2, logic [47:0] t1_sec, logic [31:0] t1_ns, logic [63:0] c_s);
+  function void sync_pair(ts_t t2, logic signed [47:0] p2, logic [47:0] t1_sec, logic [31:0] t1_ns,
+                          logic [63:0] c_s);
     exch_diff_t df;
     exch_ev_t   ev;
-    df = exch_difference(t2[`MTO_TS_SEC], 32'(t2[`MTO_TS_NS]), t2[`MTO_TS_FRAC], t1_sec, t1_ns,
-                         16'd0, c_s);
+    df = exch_difference(
+        t2[`MTO_TS_SEC],
+        32'(t2[`MTO_TS_NS]),
+        t2[`MTO_TS_FRAC],
+        t1_sec,
+        t1_ns,
+        16'd0,
+        c_s,
+        wide_t'(p2)
+    );
     ev = '{default: 0};
     ev.due = cycle + XL_BIG;
     ev.kind = XE_BIG;
@@ -371,21 +492,64 @@ class exch_model;
     schedule(ev);
   endfunction
 
-  function void tx_record(logic [`MTO_TXR_W-1:0] rec, exch_cfg_t cfg, ref int filt);
+  // Keep a Delay_Req in the table
+  function void tx_record(logic [`MTO_TXR_W-1:0] rec, chan_cfg_t cfg, ref int filt);
+    int i, oldest;
+    logic [15:0] seq;
     if (rec[`MTO_TXR_MSG_TYPE] != `MTO_MSG_DELAY_REQ) return;
     if (filtered(rec[`MTO_TXR_DOMAIN], rec[`MTO_TXR_GEN], rec[`MTO_TXR_CFG_GEN], cfg)) begin
       filt++;
       return;
     end
-    dreq_v   = 1;
-    dreq_seq = rec[`MTO_TXR_SEQ_ID];
-    dreq_t3  = rec[`MTO_TXR_TS];
+    seq = rec[`MTO_TXR_SEQ_ID];
+
+    // Overwrite, take a free entry or evict the one written longest ago
+    i   = find_entry(seq);
+    if (i >= 0) n_overwrite++;
+    if (i < 0)
+      foreach (table_q[k])
+      if (!table_q[k].valid) begin
+        i = k;
+        break;
+      end
+    if (i < 0) begin
+      oldest = 0;
+      foreach (table_q[k]) if (table_q[k].written < table_q[oldest].written) oldest = k;
+      i = oldest;
+      count_later(XC_DREQ_EVICT, cycle + XL_PAIRING);
+      n_evict++;
+      if (trace)
+        $display(
+            "exch_model: %s cycle %0d Delay_Req %0d evicts %0d", name, cycle, seq, table_q[i].seq
+        );
+    end
+    table_q[i].valid = 1;
+    table_q[i].seq = seq;
+    table_q[i].t3 = rec[`MTO_TXR_TS];
+    table_q[i].p3 = rec[`MTO_TXR_PSTEP];
+    table_q[i].age = 0;
+    table_q[i].written = writes;
+    writes++;
   endfunction
 
-  // Advance one cycle: inputs of this cycle in, outputs of the next cycle in out
-  function void tick(exch_cfg_t cfg, logic reseed, logic [7:0] rx_valid,
-                     logic [`MTO_RXR_W-1:0] rx_rec[8], logic [7:0] tx_valid,
-                     logic [`MTO_TXR_W-1:0] tx_rec[8]);
+  // Age the table at an epoch and release the entries that reach the timeout
+  function void age_table(logic [15:0] timeout);
+    foreach (table_q[i])
+    if (table_q[i].valid) begin
+      if (table_q[i].age < 65535) table_q[i].age++;
+      if (timeout != 0 && table_q[i].age >= int'(timeout)) begin
+        table_q[i].valid = 0;
+        expire_backlog++;
+        n_expire++;
+        if (trace)
+          $display("exch_model: %s cycle %0d Delay_Req %0d expires", name, cycle, table_q[i].seq);
+      end
+    end
+  endfunction
+
+  // Advance one cycle: restart, hold, reseed, epoch and this cycle's records of the port
+  function void tick(chan_cfg_t cfg, bit do_restart, bit hold, logic reseed, logic epoch, bit rx_v,
+                     logic [`MTO_RXR_W-1:0] rx, bit tx_v, logic [`MTO_TXR_W-1:0] tx);
     exch_ev_t keep[$];
     exch_ev_t due_now[$];
     int filt;
@@ -394,22 +558,10 @@ class exch_model;
     out.ofs_valid = 0;
     out.cnt_inc   = 0;
 
-    // Drop everything in flight on a generation or reference change
-    if (have_prev && (cfg.gen != prev_gen || cfg.ref_port != prev_ref)) begin
-      if (trace) $display("exch_model: cycle %0d change, %0d events dropped", cycle, events.size());
-      events.delete();
-      filt_backlog = 0;
-      filt_prev = 0;
-      clear_channel();
-    end
-    have_prev = 1;
-    prev_gen  = cfg.gen;
-    prev_ref  = cfg.ref_port;
+    if (do_restart || hold) restart();
 
     // Show mpd_f of this cycle next cycle
-    if (mpd_f < 0) out.sts_mpd = 0;
-    else if (wide_t'(mpd_f) > 64'hFFFF_FFFF) out.sts_mpd = 32'hFFFF_FFFF;
-    else out.sts_mpd = mpd_f[31:0];
+    out.sts_mpd = mpd_status(mpd_f);
 
     // Emit filtered increments one per cycle
     filt_backlog += filt_prev;
@@ -434,13 +586,130 @@ class exch_model;
       ofs_rej  = 0;
     end
 
-    // Take this cycle's records, RX before TX
+    // Take this cycle's records, RX before TX, then age the table
     filt = 0;
-    if (cfg.ref_port < num_ports) begin
-      if (rx_valid[cfg.ref_port]) rx_record(rx_rec[cfg.ref_port], cfg, filt);
-      if (tx_valid[cfg.ref_port]) tx_record(tx_rec[cfg.ref_port], cfg, filt);
+    if (!hold) begin
+      if (rx_v) rx_record(rx, cfg, filt);
+      if (tx_v) tx_record(tx, cfg, filt);
+      if (epoch) age_table(cfg.exch_timeout);
     end
     filt_prev = filt;
+
+    // Emit expiries one per cycle from the cycle after the epoch
+    if (expire_backlog > 0) begin
+      out.cnt_inc[XC_DREQ_EXPIRE] = 1;
+      expire_backlog--;
+    end
     cycle++;
+  endfunction
+endclass
+
+// Reference and candidate channels
+class exch_model;
+  int                   num_ports;
+  exch_chan_model       ref_chan;
+  exch_chan_model       cand_chan;
+  exch_out_t            out;
+
+  // Configuration of the previous cycle
+  bit                   have_prev;
+  logic           [7:0] prev_gen;
+  int                   prev_ref;
+  logic                 prev_cand_en;
+  int                   prev_cand_port;
+
+  bit                   trace;
+
+  // Totals of the reference channel for the report
+  longint               n_offsets;
+  longint               n_delays;
+
+  function new(int num_ports);
+    this.num_ports = num_ports;
+    ref_chan = new("ref");
+    cand_chan = new("cand");
+    trace = 0;
+    reset();
+  endfunction
+
+  function void reset();
+    ref_chan.reset();
+    cand_chan.reset();
+    out = '{default: 0};
+    have_prev = 0;
+    n_offsets = 0;
+    n_delays = 0;
+  endfunction
+
+  function chan_cfg_t ref_cfg(exch_cfg_t cfg);
+    chan_cfg_t c;
+    c.port = cfg.ref_port;
+    c.domain = cfg.domain;
+    c.master_id = cfg.master_id;
+    c.req_id = {cfg.own_clock_id, 16'(cfg.ref_port + 1)};
+    c.asym = cfg.asym;
+    c.dly_gate = cfg.dly_gate;
+    c.ofs_gate = cfg.ofs_gate;
+    c.reseed_cnt = cfg.reseed_cnt;
+    c.dly_filt = cfg.dly_filt;
+    c.gen = cfg.gen;
+    c.exch_timeout = cfg.exch_timeout;
+    return c;
+  endfunction
+
+  function chan_cfg_t cand_cfg(exch_cfg_t cfg);
+    chan_cfg_t c;
+    c = ref_cfg(cfg);
+    c.port = cfg.cand_port;
+    c.master_id = cfg.cand_master_id;
+    c.req_id = {cfg.own_clock_id, 16'(cfg.cand_port + 1)};
+    c.asym = cfg.cand_asym;
+    return c;
+  endfunction
+
+  // Advance one cycle: inputs of this cycle in, outputs of the next cycle in out
+  function void tick(exch_cfg_t cfg, logic reseed, logic epoch, logic [7:0] rx_valid,
+                     logic [`MTO_RXR_W-1:0] rx_rec[8], logic [7:0] tx_valid,
+                     logic [`MTO_TXR_W-1:0] tx_rec[8]);
+    chan_cfg_t rc, cc;
+    bit ref_restart, cand_restart, rp_ok, cp_ok;
+    rc = ref_cfg(cfg);
+    cc = cand_cfg(cfg);
+    ref_chan.trace = trace;
+    cand_chan.trace = trace;
+
+    // Restart on a generation, port or enable change
+    ref_restart = have_prev && (cfg.gen != prev_gen || cfg.ref_port != prev_ref);
+    cand_restart = have_prev && (cfg.gen != prev_gen || cfg.cand_port != prev_cand_port ||
+                                 cfg.cand_en != prev_cand_en);
+    have_prev = 1;
+    prev_gen = cfg.gen;
+    prev_ref = cfg.ref_port;
+    prev_cand_en = cfg.cand_en;
+    prev_cand_port = cfg.cand_port;
+
+    rp_ok = (cfg.ref_port < num_ports);
+    cp_ok = (cfg.cand_port < num_ports);
+    ref_chan.tick(rc, ref_restart, 0, reseed, epoch, rp_ok && rx_valid[rc.port&7],
+                  rx_rec[rc.port&7], rp_ok && tx_valid[rc.port&7], tx_rec[rc.port&7]);
+    cand_chan.tick(cc, cand_restart, !cfg.cand_en, 1'b0, epoch, cp_ok && rx_valid[cc.port&7],
+                   rx_rec[cc.port&7], cp_ok && tx_valid[cc.port&7], tx_rec[cc.port&7]);
+
+    out.ofs_valid = ref_chan.out.ofs_valid;
+    out.ofs = ref_chan.out.ofs;
+    out.sts_ofs = ref_chan.out.sts_ofs;
+    out.sts_mpd = ref_chan.out.sts_mpd;
+    out.sts_ofs_big = ref_chan.out.sts_ofs_big;
+    out.sts_big_sec = ref_chan.out.sts_big_sec;
+    out.sts_big_ns = ref_chan.out.sts_big_ns;
+    out.cnt_inc = ref_chan.out.cnt_inc;
+    out.sts_ref_valid = ref_chan.out.sts_valid;
+    out.cand_ofs_valid = cand_chan.out.ofs_valid;
+    out.sts_cand_valid = cand_chan.out.sts_valid;
+    out.sts_cand_ofs = cand_chan.out.sts_ofs;
+    out.sts_cand_mpd = cand_chan.out.sts_mpd;
+    out.cand_cnt_inc = cand_chan.out.cnt_inc;
+    n_offsets = ref_chan.n_offsets;
+    n_delays = ref_chan.n_delays;
   endfunction
 endclass

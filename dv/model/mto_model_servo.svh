@@ -34,19 +34,27 @@ typedef struct {
   logic [15:0]            exch_timeout;
 } servo_cfg_t;
 
-// Reference port inputs as used by one epoch
+// Inputs of one port as used by one epoch
 typedef struct {
   logic [31:0] ph;
   logic        ph_ok;
   logic        link;
   logic        stopped;
   logic        in_range;
-  logic [31:0] res;
   logic        fdet_new;
   logic [31:0] fdet;
+  logic        ph_sample;
+} servo_port_t;
+
+// Inputs of one epoch: every port, the reference before and after the commit, and the offset
+typedef struct {
+  servo_port_t port[8];
+  int          ref_old;
+  int          ref_new;
+  logic        handover;
+  logic [31:0] res;
   logic        ofs_new;
   logic [63:0] ofs;
-  logic        ph_sample;
 } servo_in_t;
 
 typedef struct {
@@ -64,6 +72,7 @@ typedef struct {
   logic signed [31:0] align_move;
   logic               trim_valid;
   logic               exch_reseed;
+  logic               switchover;
 } servo_out_t;
 
 class servo_model;
@@ -104,6 +113,8 @@ class servo_model;
   bit                 did_fll;
   bit                 did_hold_enter;
   bit                 did_hold_exit;
+  bit                 did_switchover;
+  bit                 did_restart;
   bit                 lost_ref;
   bit                 lost_ph;
   bit                 lost_ofs;
@@ -171,6 +182,8 @@ class servo_model;
     logic signed [39:0] ffw_new;
     bit pll_update;
     bit lost;
+    bit ref_change;
+    servo_port_t pi;
 
     o = '{default: 0};
     hit_ffw_max = 0;
@@ -185,14 +198,27 @@ class servo_model;
     did_fll = 0;
     did_hold_enter = 0;
     did_hold_exit = 0;
+    did_switchover = 0;
+    did_restart = 0;
     pll_update = 0;
 
-    ref_ok = in.link && !in.stopped && in.in_range;
+    // Run on the new port for a switchover and on the port of cycle E otherwise
+    ref_change = (in.ref_new != in.ref_old);
+    pi = in.handover ? in.port[in.ref_new&7] : in.port[in.ref_old&7];
+
+    // Rebase the setpoint so that e carries over to the new port
+    if (in.handover) begin
+      sp = sp + in.port[in.ref_new&7].ph - in.port[in.ref_old&7].ph;
+      o.switchover = 1;
+      did_switchover = 1;
+    end
+
+    ref_ok  = pi.link && !pi.stopped && pi.in_range;
     residue = in.res;
     if (in.ofs_new) o_last = in.ofs;
 
     // Gap counts and the judgement of the reference
-    if (state != ST_PLL || in.ph_sample) ph_gap = 0;
+    if (state != ST_PLL || pi.ph_sample) ph_gap = 0;
     else if (ph_gap < 15) ph_gap++;
     if (state != ST_PLL || in.ofs_new || !cfg.time_en) ofs_gap = 0;
     else if (ofs_gap < 65535) ofs_gap++;
@@ -213,22 +239,26 @@ class servo_model;
       e_p = 0;
       kp_p = 0;
       state = ST_FREE;
+    end else if (ref_change && !in.handover && (state == ST_PLL || state == ST_HOLD)) begin
+      o.exch_reseed = 1;
+      state = ST_FLL;
+      did_restart = 1;
     end else if (state == ST_FREE) begin
       state = ST_FLL;
     end else if (state == ST_FLL) begin
       if (!ref_ok) begin
-      end else if (in.fdet_new && abs_w(
-              wide_t'($signed(in.fdet))
-          ) < (wide_t'(1) <<< (37 - log2n)) && in.ph_ok) begin
-        sp = in.ph;
+      end else if (pi.fdet_new && abs_w(
+              wide_t'($signed(pi.fdet))
+          ) < (wide_t'(1) <<< (37 - log2n)) && pi.ph_ok) begin
+        sp = pi.ph;
         i_f = ffw;
         e_p = 0;
         kp_p = cfg.freq_kp;
         o.exch_reseed = 1;
         state = ST_PLL;
         did_handover = 1;
-      end else if (in.fdet_new) begin
-        ffw_raw = sat(wide_t'(ffw) + gain(cfg.fll_gain, wide_t'($signed(in.fdet))), 64);
+      end else if (pi.fdet_new) begin
+        ffw_raw = sat(wide_t'(ffw) + gain(cfg.fll_gain, wide_t'($signed(pi.fdet))), 64);
         ffw = limit_ffw(ffw_raw, cfg);
         did_fll = 1;
       end
@@ -237,9 +267,9 @@ class servo_model;
         holdover_move(cfg);
         state = ST_HOLD;
         did_hold_enter = 1;
-      end else if (in.ph_ok) pll_update = 1;
+      end else if (pi.ph_ok) pll_update = 1;
     end else if (state == ST_HOLD) begin
-      if (ref_ok && in.ph_ok) begin
+      if (ref_ok && pi.ph_ok) begin
         o.exch_reseed = 1;
         state = ST_FLL;
         did_hold_exit = 1;
@@ -249,7 +279,7 @@ class servo_model;
     // Phase-locked update
     if (pll_update) begin
       did_pll = 1;
-      e32 = sp - in.ph;
+      e32 = sp - pi.ph;
       e = wide_t'(e32);
 
       // Move the proportional difference of a FREQ_KP change into I_f

@@ -22,7 +22,12 @@ module tb_exchm;
   logic [7:0] cfg_reseed_cnt;
   logic [3:0] cfg_dly_filt;
   logic [7:0] cfg_gen;
+  logic [15:0] cfg_exch_timeout;
+  logic cfg_cand_en;
+  logic [2:0] cfg_cand_port;
+  logic [79:0] cfg_cand_master_id;
   logic reseed;
+  logic epoch;
 
   // Record streams
   logic [P-1:0] s_rx_valid;
@@ -38,36 +43,53 @@ module tb_exchm;
   wire sts_ofs_big;
   wire [31:0] sts_big_sec;
   wire [31:0] sts_big_ns;
-  wire [7:0] cnt_inc;
+  wire [9:0] cnt_inc;
+  wire cand_ofs_valid;
+  wire sts_cand_valid;
+  wire [63:0] sts_cand_ofs;
+  wire [31:0] sts_cand_mpd;
+  wire sts_ref_valid;
+  wire [9:0] cand_cnt_inc;
 
   mto_exch #(
       .NUM_PORTS(P)
   ) dut (
-      .clk             (clk),
-      .rst             (rst),
-      .cfg_ref_port    (cfg_ref_port),
-      .cfg_domain      (cfg_domain),
-      .cfg_master_id   (cfg_master_id),
-      .cfg_own_clock_id(cfg_own_clock_id),
-      .cfg_asym        (cfg_asym),
-      .cfg_dly_gate    (cfg_dly_gate),
-      .cfg_ofs_gate    (cfg_ofs_gate),
-      .cfg_reseed_cnt  (cfg_reseed_cnt),
-      .cfg_dly_filt    (cfg_dly_filt),
-      .cfg_gen         (cfg_gen),
-      .reseed          (reseed),
-      .s_rx_valid      (s_rx_valid),
-      .s_rx_rec        (s_rx_rec),
-      .s_tx_valid      (s_tx_valid),
-      .s_tx_rec        (s_tx_rec),
-      .ofs_valid       (ofs_valid),
-      .ofs             (ofs),
-      .sts_ofs         (sts_ofs),
-      .sts_mpd         (sts_mpd),
-      .sts_ofs_big     (sts_ofs_big),
-      .sts_big_sec     (sts_big_sec),
-      .sts_big_ns      (sts_big_ns),
-      .cnt_inc         (cnt_inc)
+      .clk               (clk),
+      .rst               (rst),
+      .cfg_ref_port      (cfg_ref_port),
+      .cfg_domain        (cfg_domain),
+      .cfg_master_id     (cfg_master_id),
+      .cfg_own_clock_id  (cfg_own_clock_id),
+      .cfg_asym          (cfg_asym),
+      .cfg_dly_gate      (cfg_dly_gate),
+      .cfg_ofs_gate      (cfg_ofs_gate),
+      .cfg_reseed_cnt    (cfg_reseed_cnt),
+      .cfg_dly_filt      (cfg_dly_filt),
+      .cfg_gen           (cfg_gen),
+      .cfg_cand_en       (cfg_cand_en),
+      .cfg_cand_port     (cfg_cand_port),
+      .cfg_cand_master_id(cfg_cand_master_id),
+      .cfg_exch_timeout  (cfg_exch_timeout),
+      .epoch             (epoch),
+      .reseed            (reseed),
+      .s_rx_valid        (s_rx_valid),
+      .s_rx_rec          (s_rx_rec),
+      .s_tx_valid        (s_tx_valid),
+      .s_tx_rec          (s_tx_rec),
+      .ofs_valid         (ofs_valid),
+      .ofs               (ofs),
+      .sts_ofs           (sts_ofs),
+      .sts_mpd           (sts_mpd),
+      .sts_ofs_big       (sts_ofs_big),
+      .sts_big_sec       (sts_big_sec),
+      .sts_big_ns        (sts_big_ns),
+      .cnt_inc           (cnt_inc),
+      .cand_ofs_valid    (cand_ofs_valid),
+      .sts_cand_valid    (sts_cand_valid),
+      .sts_cand_ofs      (sts_cand_ofs),
+      .sts_cand_mpd      (sts_cand_mpd),
+      .sts_ref_valid     (sts_ref_valid),
+      .cand_cnt_inc      (cand_cnt_inc)
   );
 
   always #1 clk = ~clk;
@@ -80,14 +102,23 @@ module tb_exchm;
   longint cyc = 0;
   bit compare_on = 0;
 
-  // Results seen at the DUT
+  // Offsets and counter pulses, one set from the DUT (0) and one from the model (1)
   typedef struct {
     longint cycle;
     logic signed [63:0] value;
   } ofs_seen_t;
-  ofs_seen_t dut_ofs[$];
-  longint dut_cnt[8];
-  longint dut_cnt_cycle[8][$];
+  ofs_seen_t seen_ofs[2][$];
+  ofs_seen_t seen_cand_ofs[2][$];
+  longint seen_cnt_cycle[2][XC_W][$];
+  longint seen_ccnt_cycle[2][XC_W][$];
+  longint dut_cnt[XC_W];
+  longint dut_ccnt[XC_W];
+  string source_name[2] = '{"dut", "model"};
+
+  // DREQ_EXPIRE pulses are compared over a window after each epoch
+  localparam int EXPIRE_WINDOW = 8;
+  longint last_epoch = -1000;
+  int expire_win[2][2];
 
   // Message of one record
   typedef struct {
@@ -103,9 +134,11 @@ module tb_exchm;
     logic [7:0]  gen;
     logic [7:0]  cgen;
     logic        coarse;
+    logic [47:0] pstep;
   } msg_t;
 
   localparam logic [79:0] MASTER = 80'h0011_22FF_FE33_4455_0001;
+  localparam logic [79:0] CAND_MASTER = 80'h0066_77FF_FE88_99AA_0002;
   localparam logic [63:0] OWN = 64'h00AA_BBFF_FECC_DDEE;
   localparam logic [7:0] DOMAIN = 8'd24;
 
@@ -126,6 +159,7 @@ module tb_exchm;
     r[`MTO_RXR_CFG_GEN] = m.cgen;
     r[`MTO_RXR_COARSE] = m.coarse;
     r[`MTO_RXR_EVENT] = (m.mt < 4);
+    r[`MTO_RXR_PSTEP] = m.pstep;
     return r;
   endfunction
 
@@ -138,22 +172,27 @@ module tb_exchm;
     r[`MTO_TXR_TS] = m.ts;
     r[`MTO_TXR_GEN] = m.gen;
     r[`MTO_TXR_CFG_GEN] = m.cgen;
+    r[`MTO_TXR_PSTEP] = m.pstep;
     return r;
   endfunction
 
-  // Message with every field matching the active configuration
-  function automatic msg_t good_msg(logic [3:0] mt, logic [15:0] seq);
+  // Message with every field matching the active configuration of a channel (1 candidate)
+  function automatic msg_t chan_msg(int ch, logic [3:0] mt, logic [15:0] seq);
     msg_t m;
     m = '{default: 0};
     m.mt = mt;
     m.dom = cfg_domain;
-    m.src = cfg_master_id;
+    m.src = (ch == 0) ? cfg_master_id : cfg_cand_master_id;
     m.seq = seq;
-    m.req = {cfg_own_clock_id, 16'(cfg_ref_port + 1)};
+    m.req = {cfg_own_clock_id, 16'(((ch == 0) ? cfg_ref_port : cfg_cand_port) + 1)};
     m.gen = cfg_gen;
     m.cgen = cfg_gen;
     m.coarse = $urandom_range(0, 1);
     return m;
+  endfunction
+
+  function automatic msg_t good_msg(logic [3:0] mt, logic [15:0] seq);
+    return chan_msg(0, mt, seq);
   endfunction
 
   function automatic logic [79:0] wire_ts(ts_t t);
@@ -170,6 +209,7 @@ module tb_exchm;
   logic [P-1:0] nx_tx_valid;
   logic [`MTO_TXR_W-1:0] nx_tx_rec[P];
   logic nx_reseed;
+  logic nx_epoch;
 
   task automatic put_rx(int port, msg_t m);
     if (nx_rx_valid[port]) $fatal(1, "tb_exchm: two RX records on port %0d in one cycle", port);
@@ -195,15 +235,22 @@ module tb_exchm;
     c.reseed_cnt = cfg_reseed_cnt;
     c.dly_filt = cfg_dly_filt;
     c.gen = cfg_gen;
+    c.exch_timeout = cfg_exch_timeout;
+    c.cand_en = cfg_cand_en;
+    c.cand_port = int'(cfg_cand_port);
+    c.cand_master_id = cfg_cand_master_id;
+    c.cand_asym = (cfg_cand_port < P) ? cfg_asym[32*cfg_cand_port+:32] : 32'd0;
     return c;
   endfunction
 
-  // Compare the DUT outputs of this cycle with the model
+  // Compare the DUT outputs of this cycle with the model, DREQ_EXPIRE aside
   task automatic compare();
     exch_out_t e;
     string diff;
+    logic [XC_W-1:0] mask;
     e = model.out;
     diff = "";
+    mask = ~(XC_W'(1) << XC_DREQ_EXPIRE);
     if (ofs_valid !== e.ofs_valid)
       diff = {diff, $sformatf(" ofs_valid %0b/%0b", ofs_valid, e.ofs_valid)};
     else if (e.ofs_valid && ofs !== e.ofs)
@@ -219,10 +266,74 @@ module tb_exchm;
       };
     if (sts_big_ns !== e.sts_big_ns)
       diff = {diff, $sformatf(" sts_big_ns %h/%h", sts_big_ns, e.sts_big_ns)};
-    if (cnt_inc !== e.cnt_inc) diff = {diff, $sformatf(" cnt_inc %b/%b", cnt_inc, e.cnt_inc)};
+    if ((cnt_inc & mask) !== (e.cnt_inc & mask))
+      diff = {diff, $sformatf(" cnt_inc %b/%b", cnt_inc, e.cnt_inc)};
+    if (sts_ref_valid !== e.sts_ref_valid)
+      diff = {diff, $sformatf(" sts_ref_valid %0b/%0b", sts_ref_valid, e.sts_ref_valid)};
+    if (cand_ofs_valid !== e.cand_ofs_valid)
+      diff = {diff, $sformatf(" cand_ofs_valid %0b/%0b", cand_ofs_valid, e.cand_ofs_valid)};
+    if (sts_cand_valid !== e.sts_cand_valid)
+      diff = {diff, $sformatf(" sts_cand_valid %0b/%0b", sts_cand_valid, e.sts_cand_valid)};
+    if (sts_cand_ofs !== e.sts_cand_ofs)
+      diff = {diff, $sformatf(" sts_cand_ofs %0d/%0d", $signed(sts_cand_ofs), e.sts_cand_ofs)};
+    if (sts_cand_mpd !== e.sts_cand_mpd)
+      diff = {diff, $sformatf(" sts_cand_mpd %0d/%0d", sts_cand_mpd, e.sts_cand_mpd)};
+    if ((cand_cnt_inc & mask) !== (e.cand_cnt_inc & mask))
+      diff = {diff, $sformatf(" cand_cnt_inc %b/%b", cand_cnt_inc, e.cand_cnt_inc)};
+    diff = {diff, compare_expire()};
     if (diff != "") begin
       mismatches++;
       if (mismatches <= 20) $display("tb_exchm: cycle %0d mismatch (seen/expected):%s", cyc, diff);
+    end
+  endtask
+
+  // Count DREQ_EXPIRE pulses in the window after the last epoch and compare at its end
+  function automatic string compare_expire();
+    string diff;
+    logic  seen [2][2];
+    diff = "";
+    seen[0][0] = cnt_inc[XC_DREQ_EXPIRE];
+    seen[1][0] = model.out.cnt_inc[XC_DREQ_EXPIRE];
+    seen[0][1] = cand_cnt_inc[XC_DREQ_EXPIRE];
+    seen[1][1] = model.out.cand_cnt_inc[XC_DREQ_EXPIRE];
+    for (int ch = 0; ch < 2; ch++) begin
+      for (int s = 0; s < 2; s++)
+      if (seen[s][ch] === 1'b1) begin
+        if (cyc > last_epoch && cyc <= last_epoch + EXPIRE_WINDOW) expire_win[s][ch]++;
+        else
+          diff = {
+            diff,
+            $sformatf(
+                " %s expiry %0d cycles after the epoch", ch ? "cand" : "ref", cyc - last_epoch
+            )
+          };
+      end
+      if (cyc == last_epoch + EXPIRE_WINDOW) begin
+        if (expire_win[0][ch] != expire_win[1][ch])
+          diff = {
+            diff,
+            $sformatf(
+                " %s expiries after the epoch %0d/%0d",
+                ch ? "cand" : "ref",
+                expire_win[0][ch],
+                expire_win[1][ch]
+            )
+          };
+        expire_win[0][ch] = 0;
+        expire_win[1][ch] = 0;
+      end
+    end
+    return diff;
+  endfunction
+
+  // Note the offsets and counter pulses of one source in this cycle
+  task automatic note(int s, logic ov, logic signed [63:0] o, logic [XC_W-1:0] ci, logic cov,
+                      logic signed [63:0] co, logic [XC_W-1:0] cci);
+    if (ov) seen_ofs[s].push_back('{cyc, o});
+    if (cov) seen_cand_ofs[s].push_back('{cyc, co});
+    for (int k = 0; k < XC_W; k++) begin
+      if (ci[k]) seen_cnt_cycle[s][k].push_back(cyc);
+      if (cci[k]) seen_ccnt_cycle[s][k].push_back(cyc);
     end
   endtask
 
@@ -236,13 +347,15 @@ module tb_exchm;
     s_rx_valid = nx_rx_valid;
     s_tx_valid = nx_tx_valid;
     reseed = nx_reseed;
+    epoch = nx_epoch;
     if (compare_on) compare();
-    if (ofs_valid) dut_ofs.push_back('{cyc, $signed(ofs)});
-    for (int k = 0; k < 8; k++)
-      if (cnt_inc[k]) begin
-        dut_cnt[k]++;
-        dut_cnt_cycle[k].push_back(cyc);
-      end
+    note(0, ofs_valid, $signed(ofs), cnt_inc, cand_ofs_valid, $signed(sts_cand_ofs), cand_cnt_inc);
+    note(1, model.out.ofs_valid, model.out.ofs, model.out.cnt_inc, model.out.cand_ofs_valid,
+         model.out.sts_cand_ofs, model.out.cand_cnt_inc);
+    for (int k = 0; k < XC_W; k++) begin
+      if (cnt_inc[k]) dut_cnt[k]++;
+      if (cand_cnt_inc[k]) dut_ccnt[k]++;
+    end
     if (rst) model.reset();
     else begin
       logic [7:0] rv, tv;
@@ -255,8 +368,9 @@ module tb_exchm;
         tr[p] = (p < P) ? nx_tx_rec[p] : '0;
       end
       c = model_cfg();
-      model.tick(c, nx_reseed, rv, rr, tv, tr);
+      model.tick(c, nx_reseed, nx_epoch, rv, rr, tv, tr);
     end
+    if (nx_epoch) last_epoch = cyc;
     compare_on = 1;
     @(negedge clk);
     cyc++;
@@ -264,9 +378,10 @@ module tb_exchm;
     nx_rx_valid = '0;
     nx_tx_valid = '0;
     nx_reseed   = 0;
+    nx_epoch    = 0;
     for (int p = 0; p < P; p++) begin
-      nx_rx_rec[p] = $urandom();
-      nx_tx_rec[p] = $urandom();
+      nx_rx_rec[p] = {$urandom(), $urandom(), $urandom()};
+      nx_tx_rec[p] = {$urandom(), $urandom()};
     end
   endtask
 
@@ -300,16 +415,27 @@ module tb_exchm;
     cfg_ofs_gate = 0;
     cfg_reseed_cnt = 4;
     cfg_dly_filt = 0;
+    cfg_exch_timeout = 0;
+    cfg_cand_en = 0;
+    cfg_cand_port = 3'd2;
+    cfg_cand_master_id = CAND_MASTER;
   endtask
 
   task automatic do_reset();
     rst = 1;
     idle(4);
     rst = 0;
-    dut_ofs.delete();
+    for (int s = 0; s < 2; s++) begin
+      seen_ofs[s].delete();
+      seen_cand_ofs[s].delete();
+      for (int k = 0; k < XC_W; k++) begin
+        seen_cnt_cycle[s][k].delete();
+        seen_ccnt_cycle[s][k].delete();
+      end
+    end
     foreach (dut_cnt[k]) begin
-      dut_cnt[k] = 0;
-      dut_cnt_cycle[k].delete();
+      dut_cnt[k]  = 0;
+      dut_ccnt[k] = 0;
     end
   endtask
 
@@ -317,54 +443,163 @@ module tb_exchm;
   localparam longint U = 65536;
 
   // Present one-step Sync with t2 = t1 + d (ns)
-  task automatic sync1(logic [15:0] seq, ts_t t1, longint d_ns, longint corr = 0);
+  task automatic sync1(logic [15:0] seq, ts_t t1, longint d_ns, longint corr = 0, longint pstep = 0,
+                       int ch = 0);
     msg_t m;
-    m = good_msg(`MTO_MSG_SYNC, seq);
+    m = chan_msg(ch, `MTO_MSG_SYNC, seq);
     m.body = wire_ts(t1);
     m.corr = corr;
     m.ts = ts_add(t1, wide_t'(d_ns) * U);
-    put_rx(cfg_ref_port, m);
+    m.pstep = 48'(pstep);
+    put_rx(ch ? cfg_cand_port : cfg_ref_port, m);
   endtask
 
-  task automatic dreq(logic [15:0] seq, ts_t t3);
+  task automatic dreq(logic [15:0] seq, ts_t t3, longint pstep = 0, int ch = 0);
     msg_t m;
-    m = good_msg(`MTO_MSG_DELAY_REQ, seq);
+    m = chan_msg(ch, `MTO_MSG_DELAY_REQ, seq);
     m.ts = t3;
-    put_tx(cfg_ref_port, m);
+    m.pstep = 48'(pstep);
+    put_tx(ch ? cfg_cand_port : cfg_ref_port, m);
   endtask
 
-  task automatic dresp(logic [15:0] seq, ts_t t4, longint corr = 0);
+  task automatic dresp(logic [15:0] seq, ts_t t4, longint corr = 0, int ch = 0);
     msg_t m;
-    m = good_msg(`MTO_MSG_DELAY_RESP, seq);
+    m = chan_msg(ch, `MTO_MSG_DELAY_RESP, seq);
     m.body = wire_ts(t4);
     m.corr = corr;
-    put_rx(cfg_ref_port, m);
+    m.pstep = 48'($urandom());
+    put_rx(ch ? cfg_cand_port : cfg_ref_port, m);
   endtask
 
-  // Check the DUT gave exactly these offsets at these cycles since index from
-  task automatic expect_ofs(int from, longint cycles[$], longint values[$], string name);
+  // Check that the DUT and the model gave exactly these offsets at these cycles
+  int mark_ofs[2];
+  int mark_cand_ofs[2];
+
+  // Start the lists checked by expect_ofs and expect_cand_ofs here
+  task automatic mark();
+    for (int s = 0; s < 2; s++) begin
+      mark_ofs[s] = seen_ofs[s].size();
+      mark_cand_ofs[s] = seen_cand_ofs[s].size();
+    end
+  endtask
+
+  task automatic expect_list(ofs_seen_t got[$], int from, longint cycles[$], longint values[$],
+                             string name);
     bit ok;
-    ok = (dut_ofs.size() - from == cycles.size());
+    ok = (got.size() - from == cycles.size());
     for (int i = 0; ok && i < cycles.size(); i++)
-      ok = (dut_ofs[from+i].cycle == cycles[i] && dut_ofs[from+i].value == values[i]);
-    check(ok, $sformatf("%s: offsets %0d expected %0d", name, dut_ofs.size() - from, cycles.size()
-          ));
-    if (!ok)
-      foreach (dut_ofs[i])
-        if (i >= from)
-          $display("tb_exchm:   seen ofs %0d at cycle %0d", dut_ofs[i].value, dut_ofs[i].cycle);
+      ok = (got[from+i].cycle == cycles[i] && got[from+i].value == values[i]);
+    check(ok, $sformatf("%s: %0d offsets, expected %0d", name, got.size() - from, cycles.size()));
+    if (!ok) begin
+      foreach (got[i])
+      if (i >= from) $display("tb_exchm:   seen %0d at cycle %0d", got[i].value, got[i].cycle);
+      foreach (cycles[i]) $display("tb_exchm:   expected %0d at cycle %0d", values[i], cycles[i]);
+    end
   endtask
 
-  task automatic expect_count(int k, longint cycles[$], string name);
+  task automatic expect_ofs(longint cycles[$], longint values[$], string name);
+    for (int s = 0; s < 2; s++)
+      expect_list(seen_ofs[s], mark_ofs[s], cycles, values, $sformatf("%s %s", source_name[s], name
+                  ));
+  endtask
+
+  task automatic expect_cand_ofs(longint cycles[$], longint values[$], string name);
+    for (int s = 0; s < 2; s++)
+      expect_list(seen_cand_ofs[s], mark_cand_ofs[s], cycles, values, $sformatf(
+                  "%s %s", source_name[s], name));
+  endtask
+
+  task automatic expect_count(int k, longint cycles[$], string name, int ch = 0);
     bit ok;
-    ok = (dut_cnt_cycle[k].size() == cycles.size());
-    for (int i = 0; ok && i < cycles.size(); i++) ok = (dut_cnt_cycle[k][i] == cycles[i]);
-    check(ok, $sformatf("%s: XCNT[%0d] pulses %p expected %p", name, k, dut_cnt_cycle[k], cycles));
+    longint got[$];
+    for (int s = 0; s < 2; s++) begin
+      got = ch ? seen_ccnt_cycle[s][k] : seen_cnt_cycle[s][k];
+      ok  = (got.size() == cycles.size());
+      for (int i = 0; ok && i < cycles.size(); i++) ok = (got[i] == cycles[i]);
+      check(ok, $sformatf(
+            "%s %s: %s[%0d] pulses %p expected %p",
+            source_name[s],
+            name,
+            ch ? "CXCNT" : "XCNT",
+            k,
+            got,
+            cycles
+            ));
+    end
   endtask
 
   // Hand-computed cases for the model's arithmetic and parser
   task automatic chk(string what, wide_t seen, wide_t expected);
     check(seen == expected, $sformatf("model %s: %0d expected %0d", what, seen, expected));
+  endtask
+
+  // Pending step amounts worked out by hand from the table of the specification
+  task automatic t_model_pstep();
+    pstep_bank_t old_bank, new_bank;
+    pstep_t p;
+    old_bank = '{ref_port: 1, cand_en: 1, cand_port: 2, default: 0};
+    foreach (old_bank.rx_lat[i]) begin
+      old_bank.rx_lat[i] = 32'(1000 * (i + 1));
+      old_bank.tx_lat[i] = 32'(3000 * (i + 1));
+      old_bank.asym[i]   = 32'(-50 * i);
+    end
+
+    // Latency and asymmetry change on the reference port
+    new_bank = old_bank;
+    new_bank.tx_lat[1] = 32'(6000 + 7);
+    new_bank.rx_lat[1] = 32'(2000 - 4);
+    new_bank.asym[1] = 32'(-50 + 3);
+    p = pstep_form(old_bank, new_bank, 0, 0, 0, 0);
+    chk("pstep s", p.s, 5 - 3);
+    chk("pstep re-trim", p.add, -2 * U);
+    chk("pstep re-trim valid", p.valid, 1);
+    chk("pstep re-trim handover", p.handover, 0);
+
+    // Odd difference rounds down, also below zero
+    new_bank = old_bank;
+    new_bank.rx_lat[1] = 32'(2000 + 3);
+    p = pstep_form(old_bank, new_bank, 0, 0, 0, 0);
+    chk("pstep floor", p.s, -2);
+    chk("pstep floor amount", p.add, 2 * U);
+
+    // Change on another port moves nothing
+    new_bank = old_bank;
+    new_bank.tx_lat[3] = 32'd1;
+    p = pstep_form(old_bank, new_bank, 0, 0, 1, 1);
+    chk("pstep other port", p.valid, 0);
+
+    // Qualified switchover to port 2 with a latency change there
+    new_bank = old_bank;
+    new_bank.ref_port = 2;
+    new_bank.tx_lat[2] = 32'(9000 + 10);
+    p = pstep_form(old_bank, new_bank, 64'sd700, -64'sd200, 1, 1);
+    chk("switchover amount", p.add, -(5 + 700 + 200) * U);
+    chk("switchover handover", p.handover, 1);
+    chk("switchover valid", p.valid, 1);
+
+    // Offsets that cancel leave the handover without a step
+    new_bank.tx_lat[2] = old_bank.tx_lat[2];
+    p = pstep_form(old_bank, new_bank, 64'sd300, 64'sd300, 1, 1);
+    chk("switchover zero amount", p.valid, 0);
+    chk("switchover zero handover", p.handover, 1);
+
+    // Each missing condition disqualifies
+    p = pstep_form(old_bank, new_bank, 64'sd700, 64'sd0, 0, 1);
+    chk("no candidate offset", p.valid | p.handover, 0);
+    p = pstep_form(old_bank, new_bank, 64'sd700, 64'sd0, 1, 0);
+    chk("no reference offset", p.valid | p.handover, 0);
+    old_bank.cand_en = 0;
+    p = pstep_form(old_bank, new_bank, 64'sd700, 64'sd0, 1, 1);
+    chk("candidate disabled", p.valid | p.handover, 0);
+    old_bank.cand_en = 1;
+    new_bank.ref_port = 3;
+    p = pstep_form(old_bank, new_bank, 64'sd700, 64'sd0, 1, 1);
+    chk("other port than the candidate", p.valid | p.handover, 0);
+
+    // Amounts beyond 64 bits saturate
+    new_bank.ref_port = 2;
+    p = pstep_form(old_bank, new_bank, 64'sh7FFF_FFFF_FFFF_FFFF, -64'sh7FFF_FFFF_FFFF_FFFF, 1, 1);
+    chk("switchover saturates", p.add, -(wide_t'(1) <<< 63));
   endtask
 
   task automatic t_model_arith();
@@ -451,6 +686,16 @@ module tb_exchm;
     chk("runt", parse_frame(f, 0, 0).status, `MTO_PST_RUNT);
     m[1] = 8'h01;
     chk("version 1", parse_frame(eth_frame(m, 0), 0, 0).status, `MTO_PST_NOT_PTP);
+    // Check Q in the differences against the formula
+    chk("diff q", exch_difference(48'd10, 32'd5, 16'd0, 48'd10, 32'd3, 16'd1, 64'd7, -wide_t'(9)).x,
+        2 * U - 1 - 7 - 9);
+    chk("diff q wraps", exch_difference(
+        48'd10, 32'd0, 16'd0, 48'd10, 32'd0, 16'd0, 64'd0, (wide_t'(1) <<< 63)).x,
+        -(wide_t'(1) <<< 63));
+    chk("diff big ignores q", exch_difference(
+        48'd13, 32'd0, 16'd0, 48'd10, 32'd0, 16'd0, 64'd0, -(wide_t'(4) * wide_t'(UNITS_PER_SEC))
+        ).big, 1);
+    t_model_pstep();
     end_test("model arithmetic");
   endtask
 
@@ -462,10 +707,9 @@ module tb_exchm;
 
   task automatic t_basic();
     longint n1, n2, n3;
-    int from;
     $display("tb_exchm: test basic one-step exchange");
     do_reset();
-    from = dut_ofs.size();
+    mark();
     sync1(1, ns_ts(100, 0), MS_NS);
     n1 = cyc;
     idle(10);
@@ -477,7 +721,7 @@ module tb_exchm;
     sync1(2, ns_ts(100, 1_000_000), MS_NS);
     n3 = cyc;
     idle(30);
-    expect_ofs(from, '{n3 + 15}, '{OFS_U}, "basic offset");
+    expect_ofs('{n3 + 15}, '{OFS_U}, "basic offset");
     expect_count(XC_OFFSETS, '{n3 + 15}, "basic OFFSETS");
     check(sts_mpd == 32'(MPD_U), $sformatf("basic sts_mpd %0d expected %0d", sts_mpd, MPD_U));
     check($signed(sts_ofs) == OFS_U, "basic sts_ofs");
@@ -486,11 +730,10 @@ module tb_exchm;
 
   task automatic t_two_step();
     longint n;
-    int from;
     msg_t m;
     ts_t t1;
     $display("tb_exchm: test two-step Sync across a second boundary with asymmetry");
-    from = dut_ofs.size();
+    mark();
     cfg_asym[32*1+:32] = 32'd100;
     t1 = ns_ts(200, 999_999_500);
     m = good_msg(`MTO_MSG_SYNC, 3);
@@ -505,16 +748,15 @@ module tb_exchm;
     put_rx(cfg_ref_port, m);
     n = cyc;
     idle(30);
-    expect_ofs(from, '{n + 15}, '{OFS_U - 100}, "two-step offset");
+    expect_ofs('{n + 15}, '{OFS_U - 100}, "two-step offset");
     end_test("two-step");
   endtask
 
   task automatic t_big();
     longint n1, n2, n3;
-    int   from;
     msg_t m;
     $display("tb_exchm: test offsets beyond two seconds");
-    from = dut_ofs.size();
+    mark();
     m = good_msg(`MTO_MSG_SYNC, 4);
     m.body = wire_ts(ns_ts(300, 0));
     m.ts = ns_ts(303, 5);
@@ -541,7 +783,7 @@ module tb_exchm;
     n3 = cyc;
     idle(30);
     check(sts_ofs_big == 0, "normal pair clears big");
-    expect_ofs(from, '{n3 + 15}, '{OFS_U - 100}, "offset after big");
+    expect_ofs('{n3 + 15}, '{OFS_U - 100}, "offset after big");
     cfg_asym = '0;
     end_test("big");
   endtask
@@ -641,7 +883,6 @@ module tb_exchm;
 
   task automatic t_ofs_gate();
     longint n[4];
-    int from;
     $display("tb_exchm: test offset gate and re-seed");
     do_reset();
     cfg_ofs_gate   = 5000;
@@ -649,7 +890,7 @@ module tb_exchm;
     sync1(1, ns_ts(600, 0), MS_NS);
     idle(5);
     delay_pair(1, SM_NS, 0, n[0]);
-    from = dut_ofs.size();
+    mark();
     sync1(2, ns_ts(600, 1000), MS_NS);
     n[0] = cyc;
     idle(10);
@@ -662,7 +903,7 @@ module tb_exchm;
     sync1(5, ns_ts(600, 4000), MS_NS, -13000);
     n[3] = cyc;
     idle(30);
-    expect_ofs(from, '{n[0] + 15, n[2] + 15, n[3] + 15}, '{OFS_U, OFS_U + 10000, OFS_U + 13000},
+    expect_ofs('{n[0] + 15, n[2] + 15, n[3] + 15}, '{OFS_U, OFS_U + 10000, OFS_U + 13000},
                "offset gate");
     expect_count(XC_OFS_OUTLIER, '{n[1] + 15}, "offset outlier");
     expect_count(XC_RESEED, '{n[1] + 15}, "offset re-seed");
@@ -673,27 +914,26 @@ module tb_exchm;
 
   task automatic t_gen_change();
     longint n;
-    int from;
     $display("tb_exchm: test generation change drops work in flight");
     do_reset();
     sync1(1, ns_ts(700, 0), MS_NS);
     idle(5);
     delay_pair(1, SM_NS, 0, n);
     idle(20);
-    from = dut_ofs.size();
+    mark();
     sync1(2, ns_ts(700, 1000), MS_NS);
     idle(5);
     cfg_gen = cfg_gen + 1;
     idle(20);
     sync1(3, ns_ts(700, 2000), MS_NS);
     idle(30);
-    expect_ofs(from, '{}, '{}, "no offset across a generation change");
+    expect_ofs('{}, '{}, "no offset across a generation change");
     check(sts_mpd == 32'(MPD_U), "sts_mpd kept");
     delay_pair(4, SM_NS, 0, n);
     sync1(4, ns_ts(700, 3000), MS_NS);
     n = cyc;
     idle(30);
-    expect_ofs(from, '{n + 15}, '{OFS_U}, "offset after new seed");
+    expect_ofs('{n + 15}, '{OFS_U}, "offset after new seed");
     end_test("generation change");
   endtask
 
@@ -730,29 +970,448 @@ module tb_exchm;
     cfg_reseed_cnt = 4;
   endtask
 
-  // Random exchange traffic
-  typedef struct {
-    bit   valid;
-    msg_t m;
-    bit   tx;
-  } pending_t;
+  // sts_mpd of the DUT and the model against a hand-computed value
+  task automatic expect_mpd(longint value, string name);
+    check(sts_mpd == 32'(value), $sformatf("dut %s: sts_mpd %0d expected %0d", name, sts_mpd, value
+          ));
+    check(model.out.sts_mpd == 32'(value), $sformatf(
+          "model %s: sts_mpd %0d expected %0d", name, model.out.sts_mpd, value));
+  endtask
 
-  longint rnd_master_ns;
-  longint rnd_theta_u;
-  longint rnd_delay_u;
-  logic [15:0] rnd_seq;
-  logic [15:0] rnd_dseq;
+  task automatic expect_cand_mpd(longint value, string name);
+    check(sts_cand_mpd == 32'(value), $sformatf(
+          "dut %s: sts_cand_mpd %0d expected %0d", name, sts_cand_mpd, value));
+    check(model.out.sts_cand_mpd == 32'(value), $sformatf(
+          "model %s: sts_cand_mpd %0d expected %0d", name, model.out.sts_cand_mpd, value));
+  endtask
+
+  // A status flag of the DUT and the model in this cycle
+  task automatic expect_flag(logic dut_flag, logic model_flag, logic value, string name);
+    check(dut_flag === value, $sformatf("dut %s: %0b expected %0b", name, dut_flag, value));
+    check(model_flag === value, $sformatf("model %s: %0b expected %0b", name, model_flag, value));
+  endtask
+
+  // Model DREQ_EXPIRE pulses from the cycle after each epoch, DUT pulses inside its window
+  task automatic expect_expire(longint epochs[$], int counts[$], string name, int ch = 0);
+    longint exact[$];
+    longint got[$];
+    int n;
+    bit ok;
+    foreach (epochs[i]) for (int k = 1; k <= counts[i]; k++) exact.push_back(epochs[i] + k);
+    got = ch ? seen_ccnt_cycle[1][XC_DREQ_EXPIRE] : seen_cnt_cycle[1][XC_DREQ_EXPIRE];
+    check(got == exact, $sformatf("model %s: DREQ_EXPIRE pulses %p expected %p", name, got, exact));
+    got = ch ? seen_ccnt_cycle[0][XC_DREQ_EXPIRE] : seen_cnt_cycle[0][XC_DREQ_EXPIRE];
+    ok  = 1;
+    n   = 0;
+    foreach (epochs[i]) begin
+      int in_window;
+      in_window = 0;
+      foreach (got[j]) if (got[j] > epochs[i] && got[j] <= epochs[i] + EXPIRE_WINDOW) in_window++;
+      ok &= (in_window == counts[i]);
+      n += counts[i];
+    end
+    check(ok && got.size() == n, $sformatf(
+          "dut %s: DREQ_EXPIRE pulses %p, expected %p within %0d cycles after the epochs %p",
+          name,
+          got,
+          counts,
+          EXPIRE_WINDOW,
+          epochs
+          ));
+  endtask
+
+  task automatic pulse_epoch(output longint e);
+    nx_epoch = 1;
+    e = cyc;
+    step();
+  endtask
+
+  // Pending step carried by the records into both differences
+  task automatic t_pstep();
+    longint n;
+    msg_t m;
+    ts_t t1;
+    $display("tb_exchm: test pending step in the Sync and delay differences");
+    do_reset();
+    sync1(1, ns_ts(900, 0), MS_NS);
+    idle(10);
+
+    // sm = 750 - 30 ns, mpd = (1250 + 720) / 2
+    dreq(1, ns_ts(900, 500_000), 30 * U);
+    idle(6);
+    dresp(1, ns_ts(900, 500_000 + SM_NS));
+    idle(20);
+    expect_mpd(985 * U, "mpd with p3");
+
+    // ms = 1250 + 10 ns
+    mark();
+    sync1(2, ns_ts(900, 1_000_000), MS_NS, 0, 10 * U);
+    n = cyc;
+    idle(20);
+    expect_ofs('{n + 15}, '{275 * U}, "offset with p2");
+
+    // sm = 750 ns + 3 units, the half rounds down
+    dreq(2, ns_ts(900, 2_000_000), -3);
+    idle(6);
+    dresp(2, ns_ts(900, 2_000_000 + SM_NS));
+    idle(20);
+    expect_mpd(1005 * U + 1, "mpd with a negative p3");
+
+    // Two-step Sync takes p2 from the Sync, never from the Follow_Up
+    mark();
+    t1 = ns_ts(900, 3_000_000);
+    m = good_msg(`MTO_MSG_SYNC, 3);
+    m.flags = 16'h0200;
+    m.ts = ts_add(t1, wide_t'(MS_NS) * U);
+    m.pstep = 48'(-7 * U);
+    put_rx(cfg_ref_port, m);
+    idle(6);
+    m = good_msg(`MTO_MSG_FOLLOW_UP, 3);
+    m.body = wire_ts(t1);
+    m.pstep = 48'h7FFF_0000_1234;
+    put_rx(cfg_ref_port, m);
+    n = cyc;
+    idle(20);
+    expect_ofs('{n + 15}, '{238 * U - 1}, "two-step offset with p2");
+    end_test("pending step");
+  endtask
+
+  // Delay pair for the table tests: sm = 750 ns + 2 x tag units, so mpd = 1000 ns + tag units
+  function automatic ts_t table_t4(int seq);
+    return ns_ts(1000, 1_000_000 + 10_000 * seq);
+  endfunction
+
+  task automatic table_dreq(int seq, int tag, int ch = 0);
+    dreq(16'(seq), ts_sub(table_t4(seq), wide_t'(SM_NS) * U + 2 * tag), 0, ch);
+  endtask
+
+  task automatic table_dresp(int seq, output longint n, input int ch = 0);
+    dresp(16'(seq), table_t4(seq), 0, ch);
+    n = cyc;
+  endtask
+
+  // Out of order, late, duplicated, overwritten and evicted Delay_Reqs
+  task automatic t_dreq_table();
+    longint n, stale[$], evict[$];
+    $display("tb_exchm: test Delay_Req table");
+    do_reset();
+    sync1(1, ns_ts(1000, 0), MS_NS);
+    idle(10);
+
+    // Three outstanding, answered out of order with one duplicate
+    table_dreq(1, 1);
+    idle(5);
+    table_dreq(2, 2);
+    idle(5);
+    table_dreq(3, 3);
+    idle(5);
+    table_dresp(3, n);
+    idle(20);
+    expect_mpd(1000 * U + 3, "third answered first");
+    table_dresp(1, n);
+    idle(20);
+    expect_mpd(1000 * U + 1, "first answered second");
+    table_dresp(1, n);
+    stale.push_back(n + 3);
+    idle(6);
+    table_dresp(2, n);
+    idle(20);
+    expect_mpd(1000 * U + 2, "second after a duplicate");
+
+    // Late answer after three newer Delay_Reqs
+    for (int s = 10; s <= 13; s++) begin
+      table_dreq(s, s);
+      idle(5);
+    end
+    table_dresp(10, n);
+    idle(20);
+    expect_mpd(1000 * U + 10, "late answer");
+
+    // Fill, overwrite 12, then evict the two written longest ago
+    table_dreq(14, 14);
+    idle(5);
+    table_dreq(12, 50);
+    idle(5);
+    table_dreq(15, 15);
+    evict.push_back(cyc + 3);
+    idle(6);
+    table_dresp(11, n);
+    stale.push_back(n + 3);
+    idle(6);
+    table_dreq(16, 16);
+    evict.push_back(cyc + 3);
+    idle(6);
+    table_dresp(13, n);
+    stale.push_back(n + 3);
+    idle(6);
+    table_dresp(12, n);
+    idle(20);
+    expect_mpd(1000 * U + 50, "overwritten entry");
+
+    // Delay_Resp and Delay_Req of one sequenceId in one cycle
+    table_dresp(14, n);
+    table_dreq(14, 60);
+    idle(20);
+    expect_mpd(1000 * U + 14, "answer sees the table before the cycle");
+    table_dresp(14, n);
+    idle(20);
+    expect_mpd(1000 * U + 60, "request of the same cycle kept");
+    table_dresp(20, n);
+    table_dreq(20, 20);
+    stale.push_back(n + 3);
+    idle(6);
+    table_dresp(20, n);
+    idle(20);
+    expect_mpd(1000 * U + 20, "request kept after a stale answer");
+    table_dresp(15, n);
+    idle(6);
+    table_dresp(16, n);
+    idle(20);
+    expect_mpd(1000 * U + 16, "last entries");
+    expect_count(XC_STALE_DRESP, stale, "stale answers");
+    expect_count(XC_DREQ_EVICT, evict, "evictions");
+    expect_count(XC_DREQ_EXPIRE, '{}, "no expiry without epochs");
+    end_test("Delay_Req table");
+  endtask
+
+  // Entries released after EXCH_TIMEOUT epochs, and a restart that counts nothing
+  task automatic t_dreq_expire();
+    longint n, e[5], stale[$];
+    $display("tb_exchm: test Delay_Req expiry");
+    cfg_exch_timeout = 2;
+    do_reset();
+    sync1(1, ns_ts(1100, 0), MS_NS);
+    idle(10);
+    table_dreq(1, 1);
+    idle(20);
+    pulse_epoch(e[0]);
+    idle(20);
+    table_dreq(2, 2);
+    idle(20);
+    pulse_epoch(e[1]);
+    idle(20);
+    table_dresp(1, n);
+    stale.push_back(n + 3);
+    idle(6);
+    table_dresp(2, n);
+    idle(20);
+    expect_mpd(1000 * U + 2, "entry younger than the timeout");
+
+    // Four entries of one age expire together
+    for (int s = 3; s <= 6; s++) begin
+      table_dreq(s, s);
+      idle(5);
+    end
+    idle(20);
+    pulse_epoch(e[2]);
+    idle(40);
+    table_dresp(4, n);
+    idle(20);
+    expect_mpd(1000 * U + 4, "one epoch old");
+    pulse_epoch(e[3]);
+    idle(20);
+    table_dresp(3, n);
+    stale.push_back(n + 3);
+    idle(20);
+    expect_expire('{e[1], e[3]}, '{1, 3}, "expiry at EXCH_TIMEOUT");
+    expect_count(XC_STALE_DRESP, stale, "expired entries are stale");
+
+    // Without a timeout entries stay, and a restart drops them uncounted
+    cfg_exch_timeout = 0;
+    cfg_gen = cfg_gen + 1;
+    idle(20);
+    sync1(2, ns_ts(1100, 5_000_000), MS_NS);
+    idle(10);
+    table_dreq(7, 7);
+    idle(10);
+    repeat (5) begin
+      pulse_epoch(n);
+      idle(30);
+    end
+    table_dresp(7, n);
+    idle(20);
+    expect_mpd(1000 * U + 7, "kept five epochs without a timeout");
+    cfg_exch_timeout = 1;
+    table_dreq(8, 8);
+    idle(10);
+    cfg_gen = cfg_gen + 1;
+    idle(10);
+    pulse_epoch(e[4]);
+    idle(20);
+    table_dresp(8, n);
+    stale.push_back(n + 3);
+    idle(20);
+    expect_expire('{e[1], e[3]}, '{1, 3}, "no expiry after a restart");
+    expect_count(XC_STALE_DRESP, stale, "table cleared by the restart");
+    cfg_exch_timeout = 0;
+    end_test("Delay_Req expiry");
+  endtask
+
+  // Candidate channel next to the reference channel
+  task automatic t_candidate();
+    longint n, nc, filt[$], cfilt[$];
+    msg_t m;
+    $display("tb_exchm: test candidate channel");
+    do_reset();
+    cfg_asym[32*2+:32] = 32'd50;
+    cfg_cand_en = 1;
+    cfg_cand_port = 3'd2;
+    idle(2);
+    mark();
+
+    // Reference pair on port 1 and candidate pair on port 2 in the same cycles
+    sync1(1, ns_ts(1200, 0), MS_NS);
+    sync1(1, ns_ts(1200, 0), 1300, 0, 0, 1);
+    idle(10);
+    dreq(1, ns_ts(1200, 500_000));
+    dreq(1, ns_ts(1200, 500_000), 0, 1);
+    idle(6);
+    dresp(1, ns_ts(1200, 500_000 + SM_NS));
+    dresp(1, ns_ts(1200, 500_000 + 700), 0, 1);
+    idle(20);
+    expect_mpd(MPD_U, "reference mpd");
+    expect_cand_mpd(1000 * U, "candidate mpd");
+    sync1(2, ns_ts(1200, 1_000_000), MS_NS);
+    n = cyc;
+    idle(6);
+    sync1(2, ns_ts(1200, 1_000_000), 1300, 0, 0, 1);
+    nc = cyc;
+    idle(8);
+    expect_flag(sts_ref_valid, model.out.sts_ref_valid, 0, "sts_ref_valid before the offset");
+    idle(1);
+    expect_flag(sts_ref_valid, model.out.sts_ref_valid, 1, "sts_ref_valid with the offset");
+    idle(5);
+    expect_flag(sts_cand_valid, model.out.sts_cand_valid, 0, "sts_cand_valid before the offset");
+    idle(1);
+    expect_flag(sts_cand_valid, model.out.sts_cand_valid, 1, "sts_cand_valid with the offset");
+    idle(10);
+    expect_ofs('{n + 15}, '{OFS_U}, "reference offset");
+    expect_cand_ofs('{nc + 15}, '{300 * U - 50}, "candidate offset with ASYM[2]");
+    check($signed(sts_cand_ofs) == 300 * U - 50 && sts_ofs == OFS_U,
+          "dut sts_cand_ofs and sts_ofs");
+    check(model.out.sts_cand_ofs == 300 * U - 50 && model.out.sts_ofs == OFS_U,
+          "model sts_cand_ofs and sts_ofs");
+    expect_count(XC_OFFSETS, '{n + 15}, "reference OFFSETS");
+    expect_count(XC_OFFSETS, '{nc + 15}, "candidate OFFSETS", 1);
+
+    // Each channel filters the other's master and requesting port
+    m = good_msg(`MTO_MSG_SYNC, 3);
+    put_rx(2, m);
+    cfilt.push_back(cyc + 2);
+    idle(5);
+    m = chan_msg(1, `MTO_MSG_DELAY_RESP, 2);
+    m.req = {OWN, 16'd2};
+    put_rx(2, m);
+    cfilt.push_back(cyc + 2);
+    m = chan_msg(1, `MTO_MSG_SYNC, 3);
+    put_rx(1, m);
+    filt.push_back(cyc + 2);
+    idle(20);
+    expect_count(XC_FILTERED, filt, "candidate master on the reference port");
+    expect_count(XC_FILTERED, cfilt, "reference master on the candidate port", 1);
+
+    // Disabled: held cleared, records ignored, results kept
+    cfg_cand_en = 0;
+    idle(1);
+    expect_flag(sts_cand_valid, model.out.sts_cand_valid, 0, "sts_cand_valid when disabled");
+    sync1(4, ns_ts(1200, 2_000_000), 1300, 0, 0, 1);
+    idle(6);
+    dresp(1, ns_ts(1200, 500_000 + 700), 0, 1);
+    idle(30);
+    expect_count(XC_FILTERED, cfilt, "nothing counted while disabled", 1);
+    expect_count(XC_STALE_DRESP, '{}, "no stale count while disabled", 1);
+    expect_cand_mpd(1000 * U, "candidate mpd kept while disabled");
+    check($signed(sts_cand_ofs) == 300 * U - 50, "dut sts_cand_ofs kept while disabled");
+
+    // Enabled again: a fresh start needs a new delay pair
+    cfg_cand_en = 1;
+    idle(2);
+    sync1(5, ns_ts(1200, 3_000_000), 1300, 0, 0, 1);
+    idle(30);
+    expect_flag(sts_cand_valid, model.out.sts_cand_valid, 0, "no candidate offset before a delay");
+    expect_count(XC_OFFSETS, '{nc + 15}, "no candidate offset before a delay", 1);
+
+    // Candidate on the reference port with the reference master gives the same offsets
+    cfg_gen = cfg_gen + 1;
+    cfg_cand_port = cfg_ref_port;
+    cfg_cand_master_id = MASTER;
+    idle(1);
+    expect_flag(sts_ref_valid, model.out.sts_ref_valid, 0, "sts_ref_valid cleared by a restart");
+    mark();
+    sync1(6, ns_ts(1200, 4_000_000), MS_NS);
+    idle(10);
+    dreq(2, ns_ts(1200, 4_500_000));
+    idle(6);
+    dresp(2, ns_ts(1200, 4_500_000 + SM_NS));
+    idle(10);
+    sync1(7, ns_ts(1200, 5_000_000), MS_NS);
+    n = cyc;
+    idle(30);
+    expect_ofs('{n + 15}, '{OFS_U}, "reference offset with a shared port");
+    expect_cand_ofs('{n + 15}, '{OFS_U}, "candidate offset with a shared port");
+    cfg_asym = '0;
+    cfg_cand_en = 0;
+    cfg_cand_port = 3'd2;
+    cfg_cand_master_id = CAND_MASTER;
+    end_test("candidate channel");
+  endtask
+
+  // Random exchange traffic, one stream per channel (0 reference, 1 candidate)
+  typedef struct {
+    longint due;
+    msg_t   m;
+  } resp_t;
+
+  typedef struct {
+    longint      master_ns;
+    longint      theta_u;
+    longint      delay_u;
+    logic [15:0] seq;
+    logic [15:0] dseq;
+    bit          fup_valid;
+    msg_t        fup;
+    resp_t       resp[$];
+    longint      next_slot;
+    longint      dreq_at;
+    int          lost_pct;
+    int          late_pct;
+    int          dup_pct;
+    int          burst_pct;
+  } stream_t;
+
+  stream_t st[2];
+  longint epoch_base;
+  int epoch_period;
+
+  // Totals over every random stream
+  longint tot_evict, tot_expire, tot_late, tot_overwrite, tot_cand_ofs, tot_stale;
+
+  localparam int EPOCH_GUARD = 10;
 
   function automatic bit chance(int percent);
     return ($urandom_range(0, 99) < percent);
   endfunction
 
+  // Within EPOCH_GUARD cycles of an epoch, where the order of aging and pairing is not defined
+  function automatic bit near_epoch(longint c);
+    longint r;
+    r = (c - epoch_base) % epoch_period;
+    if (r < 0) r += epoch_period;
+    return r <= EPOCH_GUARD || r >= epoch_period - EPOCH_GUARD;
+  endfunction
+
+  function automatic int stream_port(int ch);
+    return ch ? int'(cfg_cand_port) : int'(cfg_ref_port);
+  endfunction
+
   // Master time of the next Sync, sometimes close to a second boundary
-  function automatic ts_t next_master_time();
-    rnd_master_ns += $urandom_range(100_000, 2_000_000);
+  function automatic ts_t next_master_time(int ch);
+    st[ch].master_ns += $urandom_range(100_000, 2_000_000);
     if (chance(10))
-      rnd_master_ns = (rnd_master_ns / 1_000_000_000 + 1) * 1_000_000_000 - $urandom_range(0, 3000);
-    return ns_ts(rnd_master_ns / 1_000_000_000, rnd_master_ns % 1_000_000_000);
+      st[ch].master_ns = (st[ch].master_ns / 1_000_000_000 + 1) * 1_000_000_000 - $urandom_range(
+          0, 3000
+      );
+    return ns_ts(st[ch].master_ns / 1_000_000_000, st[ch].master_ns % 1_000_000_000);
   endfunction
 
   // Path error: noise, outliers or a jump beyond two seconds
@@ -777,6 +1436,18 @@ module tb_exchm;
     endcase
   endfunction
 
+  // Pending step on a record, mostly zero or small, sometimes any 48-bit value
+  function automatic logic [47:0] random_pstep();
+    case ($urandom_range(
+        0, 19
+    ))
+      0: return {$urandom(), $urandom()};
+      1, 2: return 48'(longint'($urandom_range(0, 1 << 30)) - (longint'(1) << 29)) << 4;
+      3, 4, 5, 6, 7: return 48'($urandom_range(0, 1 << 20)) - 48'(1 << 19);
+      default: return 48'd0;
+    endcase
+  endfunction
+
   // Spoil a message so that it is filtered
   function automatic msg_t spoil(msg_t m, bit tx);
     int at, how;
@@ -797,14 +1468,149 @@ module tb_exchm;
     return m;
   endfunction
 
-  task automatic t_random(int cycles, int seed);
-    pending_t fup, dresp_p, dreq_p;
-    longint next_slot, dreq_at;
-    int junk_pct, change_per;
+  // Give a held message the identity of its channel now
+  function automatic msg_t restamp(int ch, msg_t m);
+    msg_t g;
+    g = chan_msg(ch, m.mt, m.seq);
+    m.dom = g.dom;
+    m.src = g.src;
+    m.req = g.req;
+    m.gen = g.gen;
+    m.cgen = g.cgen;
+    return m;
+  endfunction
+
+  task automatic stream_init(int ch);
+    st[ch].master_ns = 64'd1_000 * 1_000_000_000 + $urandom_range(0, 999_999_999);
+    st[ch].theta_u = $urandom_range(0, 2_000_000) - 1_000_000;
+    st[ch].delay_u = $urandom_range(50_000, 5_000_000);
+    st[ch].seq = $urandom();
+    st[ch].dseq = $urandom();
+    st[ch].fup_valid = 0;
+    st[ch].resp.delete();
+    st[ch].next_slot = cyc + 4;
+    st[ch].dreq_at   = cyc + $urandom_range(10, 200);
+    st[ch].lost_pct  = $urandom_range(0, 15);
+    st[ch].late_pct  = $urandom_range(0, 30);
+    st[ch].dup_pct   = $urandom_range(0, 10);
+    st[ch].burst_pct = $urandom_range(0, 40);
+  endtask
+
+  // Answer to a Delay_Req: lost, in time, late or twice
+  task automatic queue_resp(int ch, msg_t m);
+    resp_t r;
+    r.m = m;
+    if (chance(st[ch].lost_pct)) return;
+    r.due = cyc + (chance(st[ch].late_pct) ? $urandom_range(300, 1500) : $urandom_range(6, 300));
+    st[ch].resp.push_back(r);
+    if (chance(st[ch].dup_pct)) begin
+      r.due = r.due + $urandom_range(4, 400);
+      st[ch].resp.push_back(r);
+    end
+    while (st[ch].resp.size() > 24) st[ch].resp.delete(0);
+  endtask
+
+  // Messages of one channel's port in this cycle
+  task automatic stream_step(int ch);
     msg_t m;
-    ts_t t1;
+    ts_t t0, t1;
     wide_t err;
+    int port, pick;
+    port = stream_port(ch);
+
+    // The candidate stays quiet while it shares the reference port
+    if (ch == 1 && cfg_cand_port == cfg_ref_port) return;
+
+    // RX messages at least 4 cycles apart
+    pick = -1;
+    foreach (st[ch].resp[i])
+      if (st[ch].resp[i].due <= cyc) begin
+        pick = i;
+        break;
+      end
+    if (cyc >= st[ch].next_slot) begin
+      if (st[ch].fup_valid && chance(60)) begin
+        m = restamp(ch, st[ch].fup);
+        put_rx(port, m);
+        st[ch].fup_valid = 0;
+      end else if (pick >= 0 && !near_epoch(cyc) && chance(70)) begin
+        m = restamp(ch, st[ch].resp[pick].m);
+        if (chance(3)) m.seq = m.seq + 1;
+        if (chance(4)) m = spoil(m, 0);
+        put_rx(port, m);
+        st[ch].resp.delete(pick);
+      end else begin
+        st[ch].seq = st[ch].seq + (chance(4) ? 16'($urandom_range(2, 5)) : 16'd1);
+        t1 = next_master_time(ch);
+        err = path_error(1);
+        m = chan_msg(ch, `MTO_MSG_SYNC, st[ch].seq);
+        m.corr = random_corr();
+        m.pstep = random_pstep();
+        m.ts = ts_add(
+            t1,
+            wide_t'(st[ch].delay_u + st[ch].theta_u) + err + wide_t'($signed(
+                m.corr
+            )) - wide_t'($signed(
+                m.pstep))
+        );
+        if (chance(50)) begin
+          m.flags = 16'h0200;
+          st[ch].fup_valid = 1;
+          st[ch].fup = chan_msg(ch, `MTO_MSG_FOLLOW_UP, chance(5) ? st[ch].seq + 1 : st[ch].seq);
+          st[ch].fup.body = wire_ts(t1);
+          st[ch].fup.corr = random_corr();
+          st[ch].fup.pstep = random_pstep();
+          m.ts = ts_add(m.ts, wide_t'($signed(st[ch].fup.corr)));
+        end else begin
+          m.body = wire_ts(t1);
+        end
+        if (chance(5)) m = spoil(m, 0);
+        put_rx(port, m);
+      end
+      st[ch].next_slot = cyc + (chance(50) ? $urandom_range(4, 6) : $urandom_range(7, 60));
+    end
+
+    // Delay_Req on the TX stream, away from the epochs
+    if (cyc >= st[ch].dreq_at && !near_epoch(cyc)) begin
+      if (!chance(3)) st[ch].dseq = st[ch].dseq + 1;
+      m = chan_msg(ch, `MTO_MSG_DELAY_REQ, st[ch].dseq);
+      m.pstep = random_pstep();
+      t0 = next_master_time(ch);
+      m.ts = ts_add(t0, wide_t'(st[ch].theta_u) - wide_t'($signed(m.pstep)));
+      if (chance(4)) m = spoil(m, 1);
+      put_tx(port, m);
+      t1 = ts_add(t0, wide_t'(st[ch].delay_u) + path_error(1));
+      m = chan_msg(ch, `MTO_MSG_DELAY_RESP, st[ch].dseq);
+      m.corr = random_corr();
+      m.pstep = random_pstep();
+      m.body = wire_ts(ts_add(t1, wide_t'($signed(m.corr))));
+      queue_resp(ch, m);
+      st[ch].dreq_at = cyc +
+          (chance(st[ch].burst_pct) ? $urandom_range(1, 12) : $urandom_range(20, 400));
+    end
+  endtask
+
+  // New active bank at a commit
+  task automatic random_commit();
+    cfg_gen = cfg_gen + 1;
+    if (chance(30)) cfg_ref_port = $urandom_range(0, P - 1);
+    if (chance(30)) cfg_dly_filt = $urandom_range(0, 8);
+    if (chance(30)) cfg_dly_gate = chance(70) ? $urandom_range(1000, 2_000_000) : 0;
+    if (chance(30)) cfg_ofs_gate = chance(70) ? $urandom_range(1000, 2_000_000) : 0;
+    if (chance(30)) cfg_reseed_cnt = $urandom_range(0, 6);
+    if (chance(40)) cfg_exch_timeout = chance(30) ? 16'd0 : 16'($urandom_range(1, 6));
+    if (chance(30)) cfg_cand_en = chance(80);
+    if (chance(30)) cfg_cand_port = $urandom_range(0, P - 1);
+    cfg_cand_master_id = (cfg_cand_port == cfg_ref_port && chance(50)) ? MASTER : CAND_MASTER;
+    if (chance(20))
+      for (int p = 0; p < P; p++) cfg_asym[32*p+:32] = $urandom_range(0, 200_000) - 100_000;
+  endtask
+
+  task automatic t_random(int cycles, int seed);
+    int junk_pct, change_per;
+    msg_t   m;
     longint start;
+    longint stale0;
     $display("tb_exchm: random traffic, seed %0d, %0d cycles", seed, cycles);
     void'($urandom(seed));
     do_reset();
@@ -814,122 +1620,82 @@ module tb_exchm;
     cfg_dly_gate = chance(70) ? $urandom_range(1000, 2_000_000) : 0;
     cfg_ofs_gate = chance(70) ? $urandom_range(1000, 2_000_000) : 0;
     cfg_reseed_cnt = $urandom_range(0, 6);
+    cfg_exch_timeout = chance(30) ? 16'd0 : 16'($urandom_range(1, 6));
+    cfg_cand_en = chance(85);
+    cfg_cand_port = 3'd2;
+    cfg_cand_master_id = CAND_MASTER;
     for (int p = 0; p < P; p++) cfg_asym[32*p+:32] = $urandom_range(0, 200_000) - 100_000;
-    rnd_master_ns = 64'd1_000 * 1_000_000_000 + $urandom_range(0, 999_999_999);
-    rnd_theta_u = $urandom_range(0, 2_000_000) - 1_000_000;
-    rnd_delay_u = $urandom_range(50_000, 5_000_000);
-    rnd_seq = $urandom();
-    rnd_dseq = $urandom();
-    fup = '{default: 0};
-    dresp_p = '{default: 0};
-    dreq_p = '{default: 0};
-    next_slot = cyc + 4;
-    dreq_at = cyc + $urandom_range(10, 200);
+    stream_init(0);
+    stream_init(1);
+    epoch_period = chance(50) ? $urandom_range(100, 600) : $urandom_range(600, 4000);
+    epoch_base = cyc + $urandom_range(0, epoch_period - 1);
     junk_pct = $urandom_range(2, 30);
     change_per = $urandom_range(2000, 20000);
     start = cyc;
+    stale0 = 0;
     while (cyc - start < cycles) begin
-      // Change the generation, the reference or re-seed
-      if ($urandom_range(0, change_per - 1) == 0) begin
-        cfg_gen = cfg_gen + 1;
-        if (chance(30)) cfg_ref_port = $urandom_range(0, P - 1);
-        if (chance(30)) cfg_dly_filt = $urandom_range(0, 8);
-        if (chance(30)) cfg_dly_gate = chance(70) ? $urandom_range(1000, 2_000_000) : 0;
-        if (chance(30)) cfg_ofs_gate = chance(70) ? $urandom_range(1000, 2_000_000) : 0;
-        if (chance(30)) cfg_reseed_cnt = $urandom_range(0, 6);
+      // Commit, lone candidate changes and re-seed, never next to an epoch
+      if (!near_epoch(cyc)) begin
+        if ($urandom_range(0, change_per - 1) == 0) random_commit();
+        else if ($urandom_range(0, 9 * change_per) == 0) begin
+          if (chance(50)) cfg_cand_en = ~cfg_cand_en;
+          else cfg_cand_port = $urandom_range(0, P - 1);
+        end
       end
       if ($urandom_range(0, 1999) == 0) nx_reseed = 1;
+      if (cyc >= epoch_base && (cyc - epoch_base) % epoch_period == 0) nx_epoch = 1;
 
-      // Exchange messages of the reference port, at least 4 cycles apart
-      if (cyc >= next_slot) begin
-        if (fup.valid && chance(60)) begin
-          m = fup.m;
-          m.gen = cfg_gen;
-          m.cgen = cfg_gen;
-          m.dom = cfg_domain;
-          put_rx(cfg_ref_port, m);
-          fup.valid = 0;
-        end else if (dresp_p.valid && chance(60)) begin
-          m = dresp_p.m;
-          m.gen = cfg_gen;
-          m.cgen = cfg_gen;
-          m.dom = cfg_domain;
-          m.req = {cfg_own_clock_id, 16'(cfg_ref_port + 1)};
-          if (chance(5)) m.seq = m.seq + 1;
-          put_rx(cfg_ref_port, m);
-          dresp_p.valid = 0;
-        end else begin
-          rnd_seq = rnd_seq + (chance(4) ? 16'($urandom_range(2, 5)) : 16'd1);
-          t1 = next_master_time();
-          err = path_error(1);
-          m = good_msg(`MTO_MSG_SYNC, rnd_seq);
-          m.corr = random_corr();
-          m.ts = ts_add(t1, wide_t'(rnd_delay_u + rnd_theta_u) + err + wide_t'($signed(m.corr)));
-          if (chance(50)) begin
-            m.flags = 16'h0200;
-            fup.valid = 1;
-            fup.m = good_msg(`MTO_MSG_FOLLOW_UP, chance(5) ? rnd_seq + 1 : rnd_seq);
-            fup.m.body = wire_ts(t1);
-            fup.m.corr = random_corr();
-            m.ts = ts_add(m.ts, wide_t'($signed(fup.m.corr)));
-          end else begin
-            m.body = wire_ts(t1);
-          end
-          if (chance(5)) m = spoil(m, 0);
-          put_rx(cfg_ref_port, m);
-        end
-        next_slot = cyc + (chance(50) ? $urandom_range(4, 6) : $urandom_range(7, 60));
-      end
+      stream_step(0);
+      stream_step(1);
 
-      // Delay_Req on the TX stream, answered later
-      if (cyc >= dreq_at) begin
-        rnd_dseq = rnd_dseq + 1;
-        m = good_msg(`MTO_MSG_DELAY_REQ, rnd_dseq);
-        m.ts = ts_add(next_master_time(), wide_t'(rnd_theta_u));
-        if (chance(4)) m = spoil(m, 1);
-        put_tx(cfg_ref_port, m);
-        dresp_p.valid = 1;
-        dresp_p.m = good_msg(`MTO_MSG_DELAY_RESP, rnd_dseq);
-        t1 = ts_add(m.ts, wide_t'(rnd_delay_u - rnd_theta_u) + path_error(1));
-        dresp_p.m.corr = random_corr();
-        dresp_p.m.body = wire_ts(ts_add(t1, wide_t'($signed(dresp_p.m.corr))));
-        if (chance(5)) dresp_p.m = spoil(dresp_p.m, 0);
-        dreq_at = cyc + $urandom_range(1, 300);
-      end
-
-      // Junk on every port
+      // Junk on every port, spoiled where a channel would use it
       for (int p = 0; p < P; p++) begin
+        bit used;
+        used = (p == cfg_ref_port) || (p == cfg_cand_port);
         if (chance(junk_pct) && !nx_rx_valid[p]) begin
           m = good_msg(4'($urandom_range(0, 15)), $urandom());
           m.body = {$urandom(), $urandom(), $urandom()};
           m.ts = {$urandom(), $urandom(), $urandom()};
           m.flags = $urandom();
-          if (p == cfg_ref_port) begin
-            if (m.mt inside {`MTO_MSG_SYNC, `MTO_MSG_FOLLOW_UP, `MTO_MSG_DELAY_RESP})
-              m = spoil(m, 0);
-          end
+          m.pstep = random_pstep();
+          if (used && m.mt inside {`MTO_MSG_SYNC, `MTO_MSG_FOLLOW_UP, `MTO_MSG_DELAY_RESP})
+            m = spoil(m, 0);
           put_rx(p, m);
         end
         if (chance(junk_pct / 2) && !nx_tx_valid[p]) begin
           m = good_msg(4'($urandom_range(0, 15)), $urandom());
-          m.ts = ts_add(next_master_time(), 0);
-          if (p == cfg_ref_port && m.mt == `MTO_MSG_DELAY_REQ) m = spoil(m, 1);
+          m.ts = ts_add(next_master_time(0), 0);
+          m.pstep = random_pstep();
+          if (used && m.mt == `MTO_MSG_DELAY_REQ) m = spoil(m, 1);
           put_tx(p, m);
         end
       end
       step();
       if ((cyc - start) % 50000 == 0)
         $display(
-            "tb_exchm: cycle %0d, offsets %0d, delays %0d, mismatching cycles %0d",
+            "tb_exchm: cycle %0d, offsets %0d and %0d, delays %0d, mismatching cycles %0d",
             cyc,
-            model.n_offsets,
-            model.n_delays,
+            model.ref_chan.n_offsets,
+            model.cand_chan.n_offsets,
+            model.ref_chan.n_delays,
             mismatches
         );
     end
-    $display("tb_exchm: random seed %0d done, offsets %0d, delays %0d, counters %p", seed,
-             model.n_offsets, model.n_delays, dut_cnt);
+    tot_evict += model.ref_chan.n_evict + model.cand_chan.n_evict;
+    tot_expire += model.ref_chan.n_expire + model.cand_chan.n_expire;
+    tot_late += model.ref_chan.n_late + model.cand_chan.n_late;
+    tot_overwrite += model.ref_chan.n_overwrite + model.cand_chan.n_overwrite;
+    tot_cand_ofs += model.cand_chan.n_offsets;
+    tot_stale += seen_cnt_cycle[1][XC_STALE_DRESP].size();
+    tot_stale += seen_ccnt_cycle[1][XC_STALE_DRESP].size();
+    $display("tb_exchm: seed %0d done, offsets %0d and %0d, evictions %0d, expiries %0d, late %0d",
+             seed, model.ref_chan.n_offsets, model.cand_chan.n_offsets,
+             model.ref_chan.n_evict + model.cand_chan.n_evict,
+             model.ref_chan.n_expire + model.cand_chan.n_expire,
+             model.ref_chan.n_late + model.cand_chan.n_late);
+    $display("tb_exchm: counters %p, candidate %p", dut_cnt, dut_ccnt);
     check(model.n_offsets > 10, $sformatf("random seed %0d produced offsets", seed));
+    cfg_cand_en = 0;
     end_test($sformatf("random seed %0d", seed));
   endtask
 
@@ -950,7 +1716,20 @@ module tb_exchm;
     t_gen_change();
     t_reseed_timing();
     base_config();
+    t_pstep();
+    t_dreq_table();
+    t_dreq_expire();
+    t_candidate();
+    base_config();
     for (int s = 1; s <= 24; s++) t_random(100_000, s);
+    $display("tb_exchm: random totals: evictions %0d, expiries %0d, late answers %0d", tot_evict,
+             tot_expire, tot_late);
+    $display("tb_exchm: random totals: overwrites %0d, stale answers %0d, candidate offsets %0d",
+             tot_overwrite, tot_stale, tot_cand_ofs);
+    check(
+        tot_evict > 0 && tot_expire > 0 && tot_late > 0 && tot_overwrite > 0 &&
+              tot_stale > 0 && tot_cand_ofs > 0,
+        "random streams evict, expire, answer late, overwrite and feed the candidate");
   endtask
 
   initial begin
@@ -958,6 +1737,7 @@ module tb_exchm;
     nx_rx_valid = '0;
     nx_tx_valid = '0;
     nx_reseed = 0;
+    nx_epoch = 0;
     foreach (nx_rx_rec[p]) nx_rx_rec[p] = '0;
     foreach (nx_tx_rec[p]) nx_tx_rec[p] = '0;
     cfg_gen = 8'd3;

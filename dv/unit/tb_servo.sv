@@ -8,7 +8,7 @@ module tb_servo;
   localparam int P = 4;
   localparam int N = 10;
   localparam int EPOCH = 1 << N;
-  localparam longint MAX_CYCLES = 3_000_000;
+  localparam longint MAX_CYCLES = 5_000_000;
 
   logic clk = 0;
   logic rst = 1;
@@ -37,6 +37,7 @@ module tb_servo;
   logic [31:0] cfg_unalign_thr;
   logic [15:0] cfg_exch_timeout;
   logic commit_applied;
+  logic commit_handover;
 
   // Port and loop inputs
   logic [32*P-1:0] ph;
@@ -48,7 +49,6 @@ module tb_servo;
   logic [P-1:0] stopped;
   logic [P-1:0] link;
   logic [31:0] tod_res;
-  logic [63:0] slew_rem;
   logic ofs_valid;
   logic [63:0] ofs;
   logic m_ffw_ready;
@@ -72,6 +72,7 @@ module tb_servo;
   wire [39:0] sts_trim;
   wire [31:0] sts_phase_err;
   wire [31:0] sts_residue;
+  wire sts_switchover;
 
   mto_servo #(
       .NUM_PORTS  (P),
@@ -102,6 +103,7 @@ module tb_servo;
       .cfg_unalign_thr   (cfg_unalign_thr),
       .cfg_exch_timeout  (cfg_exch_timeout),
       .commit_applied    (commit_applied),
+      .commit_handover   (commit_handover),
       .epoch             (epoch),
       .ph                (ph),
       .ph_ok             (ph_ok),
@@ -112,7 +114,6 @@ module tb_servo;
       .stopped           (stopped),
       .link              (link),
       .tod_res           (tod_res),
-      .slew_rem          (slew_rem),
       .ofs_valid         (ofs_valid),
       .ofs               (ofs),
       .slew_valid        (slew_valid),
@@ -132,7 +133,8 @@ module tb_servo;
       .sts_ffw           (sts_ffw),
       .sts_trim          (sts_trim),
       .sts_phase_err     (sts_phase_err),
-      .sts_residue       (sts_residue)
+      .sts_residue       (sts_residue),
+      .sts_switchover    (sts_switchover)
   );
 
   always #1 clk = ~clk;
@@ -177,6 +179,8 @@ module tb_servo;
   logic signed [63:0] plant_d48;
   logic signed [39:0] ffw_applied;
   bit plant_on = 0;
+  logic [P-1:0] plant_ports = '0;
+  logic [31:0] plant_skew[P];
   logic signed [31:0] plant_res;
   bit res_plant_on = 0;
   int fdet_period = 400;
@@ -188,6 +192,8 @@ module tb_servo;
   int beat_timer = 0;
   longint last_ph_sample = 0;
   int hold_entries = 0;
+  int switchovers = 0;
+  int restarts = 0;
   int hold_exits = 0;
   longint last_ofs = 0;
 
@@ -266,6 +272,8 @@ module tb_servo;
       diff = {diff, $sformatf(" trim %0d/%0d", $signed(trim), e.trim)};
     if (exch_reseed !== e.exch_reseed)
       diff = {diff, $sformatf(" exch_reseed %0b/%0b", exch_reseed, e.exch_reseed)};
+    if (sts_switchover !== e.switchover)
+      diff = {diff, $sformatf(" sts_switchover %0b/%0b", sts_switchover, e.switchover)};
     if (m_ffw_valid !== exp_ffw_valid)
       diff = {diff, $sformatf(" m_ffw_valid %0b/%0b", m_ffw_valid, exp_ffw_valid)};
     if (m_ffw_data !== exp_ffw_data)
@@ -278,7 +286,6 @@ module tb_servo;
 
   // Advance one cycle
   task automatic step();
-    int rp;
     bit expect_epoch;
     if (compare_on && !rst) compare();
 
@@ -303,11 +310,17 @@ module tb_servo;
       win_ofs_new = 0;
       reset_end   = cyc + 1;
     end else begin
-      // Run the update with the bank of the cycle after the epoch
+      // Run the update with the bank and the handover of the cycle after the epoch
       if (step_next) begin
+        captured.ref_new  = int'(cfg_ref_port);
+        captured.handover = commit_handover;
         pending.push_back('{cyc - 1 + SERVO_LATENCY, model.step(captured, model_cfg())});
-        epoch_log.push_back('{captured.ph, model.did_pll, model.ffw});
+        epoch_log.push_back(
+            '{captured.port[(captured.handover?captured.ref_new : captured.ref_old)&7].ph,
+            model.did_pll, model.ffw});
         hold_entries += model.did_hold_enter;
+        switchovers += model.did_switchover;
+        restarts += model.did_restart;
         hold_exits += model.did_hold_exit;
         step_next = 0;
       end
@@ -326,18 +339,21 @@ module tb_servo;
 
       // Capture the epoch inputs from the DUT's epoch pulse
       if (epoch) begin
-        rp = int'(cfg_ref_port);
-        captured.ph = (rp < P) ? ph[32*rp+:32] : 32'd0;
-        captured.ph_ok = (rp < P) ? ph_ok[rp] : 1'b0;
-        captured.link = (rp < P) ? link[rp] : 1'b0;
-        captured.stopped = (rp < P) ? stopped[rp] : 1'b0;
-        captured.in_range = (rp < P) ? in_range[rp] : 1'b0;
+        captured = '{default: 0};
+        for (int p = 0; p < P; p++) begin
+          captured.port[p].ph = ph[32*p+:32];
+          captured.port[p].ph_ok = ph_ok[p];
+          captured.port[p].link = link[p];
+          captured.port[p].stopped = stopped[p];
+          captured.port[p].in_range = in_range[p];
+          captured.port[p].fdet_new = win_fdet_new[p];
+          captured.port[p].fdet = win_fdet[p];
+          captured.port[p].ph_sample = win_ph_sample[p];
+        end
+        captured.ref_old = int'(cfg_ref_port);
         captured.res = tod_res;
-        captured.fdet_new = (rp < P) ? win_fdet_new[rp] : 1'b0;
-        captured.fdet = (rp < P) ? win_fdet[rp] : 32'd0;
         captured.ofs_new = win_ofs_new;
         captured.ofs = win_ofs;
-        captured.ph_sample = (rp < P) ? win_ph_sample[rp] : 1'b0;
         foreach (win_fdet_new[p]) win_fdet_new[p] = 0;
         foreach (win_ph_sample[p]) win_ph_sample[p] = 0;
         win_ofs_new = 0;
@@ -353,6 +369,7 @@ module tb_servo;
       exp_now.align_valid = 0;
       exp_now.trim_valid = 0;
       exp_now.exch_reseed = 0;
+      exp_now.switchover = 0;
       if (pending.size() > 0 && pending[0].due == cyc + 1) exp_now = pending.pop_front().out;
     end
 
@@ -367,13 +384,15 @@ module tb_servo;
     // Advance the plants into the new cycle
     if (plant_on) begin
       plant_ph48 = plant_ph48 + 64'(ffw_applied) - plant_d48;
-      ph[32*cfg_ref_port+:32] = plant_ph48[47:16];
+      for (int p = 0; p < P; p++)
+      if (p == cfg_ref_port || plant_ports[p]) ph[32*p+:32] = plant_ph48[47:16] + plant_skew[p];
     end
     if (res_plant_on) tod_res = plant_res;
     if (cyc > MAX_CYCLES) $fatal(1, "tb_servo: watchdog at cycle %0d", cyc);
     fdet_valid = '0;
     ofs_valid = 0;
     commit_applied = 0;
+    commit_handover = 0;
     ph_sample = '0;
     drive_background();
   endtask
@@ -405,7 +424,7 @@ module tb_servo;
           fdet[32*p+:32] = $urandom();
           fdet_valid[p]  = 1;
         end
-        if ($urandom_range(0, 99) == 0) ph[32*p+:32] = $urandom();
+        if ($urandom_range(0, 99) == 0 && !plant_ports[p]) ph[32*p+:32] = $urandom();
         ph_sample[p] = ($urandom_range(0, 99) == 0);
       end
     if (ph_sample[rp]) last_ph_sample = cyc;
@@ -468,11 +487,13 @@ module tb_servo;
     stopped = '0;
     link = '1;
     tod_res = 0;
-    slew_rem = 0;
     ofs_valid = 0;
     ofs = 0;
     m_ffw_ready = 1;
     commit_applied = 0;
+    commit_handover = 0;
+    plant_ports = '0;
+    foreach (plant_skew[p]) plant_skew[p] = 0;
   endtask
 
   task automatic do_reset();
@@ -1107,6 +1128,157 @@ module tb_servo;
     end_test("time loop gain change");
   endtask
 
+  // Lock on port 2 with every port following the plant at its own phase
+  task automatic lock_two_ports(logic [31:0] skew);
+    base_config();
+    port_defaults();
+    do_reset();
+    plant_ports   = '1;
+    plant_skew[1] = skew;
+    start_plant(20.0);
+    cfg_servo_en = 1;
+    run_epochs(80);
+    check(sts_servo_state == ST_PLL && sts_locked == 1, "locked on port 2 before the change");
+  endtask
+
+  // Stop in the cycle after the next epoch, where a commit is seen
+  task automatic to_commit_cycle();
+    while (!epoch) step();
+    step();
+  endtask
+
+  // Qualified switchover from port 2 to port 1
+  task automatic t_switchover();
+    localparam logic [31:0] SKEW = 32'h3000_0000;
+    servo_model alt;
+    servo_in_t  same;
+    servo_out_t alt_out;
+    logic [31:0] sp_before, e_expected;
+    int reseeds;
+    $display("tb_servo: test switchover to port 1, phase %0d cycles ahead of port 2", SKEW);
+    lock_two_ports(SKEW);
+
+    // Commit the new port with the handover and keep the model state of the old port
+    to_commit_cycle();
+    sp_before = model.sp;
+    e_expected = sp_before - captured.port[2].ph;
+    alt = new model;
+    commit_applied = 1;
+    commit_handover = 1;
+    cfg_ref_port = 3'd1;
+    step();
+    same = captured;
+    same.handover = 0;
+    same.ref_new = same.ref_old;
+    alt_out = alt.step(same, model_cfg());
+    check(model.sp == sp_before + SKEW && model.did_switchover && model.state == ST_PLL, $sformatf(
+          "model rebases sp by the skew, %0d to %0d", sp_before, model.sp));
+    check(model.phase_err == e_expected && alt_out.phase_err == e_expected, $sformatf(
+          "model phase error %0d carries over, expected %0d",
+          $signed(
+              model.phase_err
+          ),
+          $signed(
+              e_expected
+          )
+          ));
+    check(model.ffw == alt.ffw && model.i_f == alt.i_f && model.locked == alt.locked, $sformatf(
+          "model FFW %0d as on the old port %0d", model.ffw, alt.ffw));
+
+    // Results in cycle E + 64
+    run_cycles(SERVO_LATENCY - 2);
+    check(sts_switchover == 0, "no switchover pulse before E + 64");
+    run_cycles(1);
+    check(sts_switchover == 1 && exch_reseed == 0 && sts_servo_state == ST_PLL && sts_locked == 1,
+          $sformatf(
+          "switchover pulse %0b, reseed %0b, state %0d, locked %0b in E + 64",
+          sts_switchover,
+          exch_reseed,
+          sts_servo_state,
+          sts_locked
+          ));
+    check($signed(sts_phase_err) == $signed(e_expected) && sts_ffw == alt.ffw, $sformatf(
+          "phase error %0d and FFW %0d hold", $signed(sts_phase_err), $signed(sts_ffw)));
+    run_cycles(1);
+    check(sts_switchover == 0, "switchover pulse lasts one cycle");
+
+    // Lock holds on the new port without a re-seed
+    reseeds = 0;
+    repeat (30 * EPOCH) begin
+      step();
+      reseeds += exch_reseed;
+    end
+    check(sts_servo_state == ST_PLL && sts_locked == 1 && reseeds == 0, $sformatf(
+          "locked on port 1 after the switchover, %0d re-seeds", reseeds));
+    end_test("switchover");
+  endtask
+
+  // REF_PORT change without a handover restarts acquisition from PLL or holdover
+  task automatic t_ref_change(bit hold);
+    servo_model alt;
+    servo_in_t  same;
+    logic signed [39:0] ffw_before, dmax;
+    logic signed [63:0] i_f_before, i_t_before;
+    string where;
+    where = hold ? "holdover" : "PLL";
+    $display("tb_servo: test REF_PORT change without a handover in %s", where);
+    lock_two_ports(32'h5000_0000);
+    if (hold) begin
+      // Move the average away, then lose the link with a tight FFW_DMAX
+      plant_d48 = plant_d48 + longint'(0.2e-6 * (2.0 ** 48));
+      run_epochs(3);
+      dmax = 40'(abs_w(wide_t'(model.ffw) - wide_t'(model.ffw_avg)) / 4 + 1);
+      to_commit();
+      cfg_ffw_dmax = 32'(dmax);
+      link[2] = 0;
+      run_epochs(1);
+      check(sts_servo_state == ST_HOLD, $sformatf(
+            "holdover before the change (state %0d)", sts_servo_state));
+    end
+
+    // Commit port 1 alone
+    to_commit_cycle();
+    ffw_before = model.ffw;
+    i_f_before = model.i_f;
+    i_t_before = model.i_t;
+    alt = new model;
+    commit_applied = 1;
+    cfg_ref_port = 3'd1;
+    step();
+    same = captured;
+    same.ref_new = same.ref_old;
+    void'(alt.step(same, model_cfg()));
+    check(
+        model.state == ST_FLL && model.did_restart && model.ffw == ffw_before &&
+              model.i_f == i_f_before && model.i_t == i_t_before,
+        $sformatf("%s: model to FLL with the loops unchanged", where));
+    check(alt.state == (hold ? ST_HOLD : ST_PLL) && alt.ffw != ffw_before, $sformatf(
+          "%s: without the change the FFW would move from %0d to %0d", where, ffw_before, alt.ffw));
+    run_cycles(SERVO_LATENCY - 1);
+    check(
+        sts_servo_state == ST_FLL && exch_reseed == 1 && sts_locked == 0 && sts_switchover == 0 &&
+              $signed(
+        sts_ffw) == ffw_before, $sformatf(
+        "%s: state %0d, reseed %0b, locked %0b, FFW %0d (was %0d) in E + 64",
+        where,
+        sts_servo_state,
+        exch_reseed,
+        sts_locked,
+        $signed(
+            sts_ffw
+        ),
+        ffw_before
+        ));
+
+    // Acquire on the new port
+    to_commit();
+    cfg_ffw_dmax = 32'hFFFF_FFFF;
+    run_epochs(60);
+    check(sts_servo_state == ST_PLL && sts_locked == 1, $sformatf(
+          "%s: locked on port 1 after the change", where));
+    end_test($sformatf("REF_PORT change in %s", where));
+  endtask
+
   // Random inputs and configurations
   function automatic logic [`MTO_GAIN_W-1:0] random_gain();
     int s;
@@ -1132,10 +1304,13 @@ module tb_servo;
   endfunction
 
   task automatic random_commit();
+    logic [2:0] ref_old;
     cfg_servo_en = ($urandom_range(0, 9) != 0);
-    cfg_time_en  = $urandom_range(0, 1);
+    cfg_time_en = $urandom_range(0, 1);
     cfg_align_en = $urandom_range(0, 1);
-    if ($urandom_range(0, 4) == 0) cfg_ref_port = $urandom_range(0, P - 1);
+    ref_old = cfg_ref_port;
+    if ($urandom_range(0, 3) == 0) cfg_ref_port = $urandom_range(0, P - 1);
+    commit_handover = (cfg_ref_port != ref_old) && ($urandom_range(0, 1) != 0);
     cfg_fll_gain = random_gain();
     cfg_freq_kp = random_gain();
     cfg_freq_ki = random_gain();
@@ -1197,7 +1372,6 @@ module tb_servo;
               0, 1 << 23
           ) - (1 << 22);
         if ($urandom_range(0, 49) == 0) m_ffw_ready = ($urandom_range(0, 3) != 0);
-        if ($urandom_range(0, 9) == 0) slew_rem = {$urandom(), $urandom()};
         step();
       end
       if (e % 100 == 99)
@@ -1236,12 +1410,20 @@ module tb_servo;
     t_kp_change();
     t_kp_change_idle();
     t_time_gain_change();
+    t_switchover();
+    t_ref_change(0);
+    t_ref_change(1);
     hold_entries = 0;
     hold_exits   = 0;
+    switchovers  = 0;
+    restarts     = 0;
     for (int s = 1; s <= 3; s++) t_random(300, s);
     $display("tb_servo: random runs entered holdover %0d times and left it %0d times",
              hold_entries, hold_exits);
     check(hold_entries > 0 && hold_exits > 0, "random runs enter and leave holdover");
+    $display("tb_servo: random runs switched over %0d times and restarted on a new port %0d times",
+             switchovers, restarts);
+    check(switchovers > 0 && restarts > 0, "random runs switch over and restart");
     check(epoch_errors == 0, $sformatf("epoch pulse off schedule %0d times", epoch_errors));
   endtask
 

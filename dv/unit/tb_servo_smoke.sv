@@ -70,6 +70,7 @@ module tb_servo_smoke;
   wire [39:0] sts_trim;
   wire [31:0] sts_phase_err;
   wire [31:0] sts_residue;
+  wire sts_switchover;
 
   mto_servo #(
       .NUM_PORTS  (P),
@@ -100,6 +101,7 @@ module tb_servo_smoke;
       .cfg_unalign_thr   (cfg_unalign_thr),
       .cfg_exch_timeout  (16'd0),
       .commit_applied    (1'b0),
+      .commit_handover   (1'b0),
       .epoch             (epoch),
       .ph                (ph),
       .ph_ok             (ph_ok),
@@ -110,7 +112,6 @@ module tb_servo_smoke;
       .stopped           (stopped),
       .link              (link),
       .tod_res           (tod_res),
-      .slew_rem          (64'd0),
       .ofs_valid         (ofs_valid),
       .ofs               (ofs),
       .slew_valid        (slew_valid),
@@ -130,7 +131,8 @@ module tb_servo_smoke;
       .sts_ffw           (sts_ffw),
       .sts_trim          (sts_trim),
       .sts_phase_err     (sts_phase_err),
-      .sts_residue       (sts_residue)
+      .sts_residue       (sts_residue),
+      .sts_switchover    (sts_switchover)
   );
 
   always #1.28 clk = ~clk;
@@ -566,6 +568,7 @@ module tb_servo_smoke;
       end else begin
         check(!slew_valid && !align_valid && !trim_valid && !exch_reseed, "pulse outside update");
       end
+      check(!sts_switchover, "switchover without a handover");
 
       // FFW interface: stable while waiting, newest value after each free cycle
       if (valid_prev && !ready_prev) begin
