@@ -115,6 +115,7 @@ class servo_model;
   bit                 did_hold_exit;
   bit                 did_switchover;
   bit                 did_restart;
+  int                 port_used;
   bit                 lost_ref;
   bit                 lost_ph;
   bit                 lost_ofs;
@@ -183,6 +184,7 @@ class servo_model;
     bit pll_update;
     bit lost;
     bit ref_change;
+    bit switchover;
     servo_port_t pi;
 
     o = '{default: 0};
@@ -204,10 +206,12 @@ class servo_model;
 
     // Run on the new port for a switchover and on the port of cycle E otherwise
     ref_change = (in.ref_new != in.ref_old);
-    pi = in.handover ? in.port[in.ref_new&7] : in.port[in.ref_old&7];
+    switchover = in.handover && cfg.servo_en && state == ST_PLL;
+    port_used = (switchover ? in.ref_new : in.ref_old) & 7;
+    pi = in.port[port_used];
 
     // Rebase the setpoint so that e carries over to the new port
-    if (in.handover) begin
+    if (switchover) begin
       sp = sp + in.port[in.ref_new&7].ph - in.port[in.ref_old&7].ph;
       o.switchover = 1;
       did_switchover = 1;
@@ -239,7 +243,7 @@ class servo_model;
       e_p = 0;
       kp_p = 0;
       state = ST_FREE;
-    end else if (ref_change && !in.handover && (state == ST_PLL || state == ST_HOLD)) begin
+    end else if (ref_change && !switchover && (state == ST_PLL || state == ST_HOLD)) begin
       o.exch_reseed = 1;
       state = ST_FLL;
       did_restart = 1;

@@ -315,9 +315,7 @@ module tb_servo;
         captured.ref_new  = int'(cfg_ref_port);
         captured.handover = commit_handover;
         pending.push_back('{cyc - 1 + SERVO_LATENCY, model.step(captured, model_cfg())});
-        epoch_log.push_back(
-            '{captured.port[(captured.handover?captured.ref_new : captured.ref_old)&7].ph,
-            model.did_pll, model.ffw});
+        epoch_log.push_back('{captured.port[model.port_used].ph, model.did_pll, model.ffw});
         hold_entries += model.did_hold_enter;
         switchovers += model.did_switchover;
         restarts += model.did_restart;
@@ -1213,15 +1211,16 @@ module tb_servo;
     end_test("switchover");
   endtask
 
-  // REF_PORT change without a handover restarts acquisition from PLL or holdover
-  task automatic t_ref_change(bit hold);
+  // REF_PORT change without a switchover restarts acquisition from PLL or holdover
+  task automatic t_ref_change(bit hold, bit handover = 0);
     servo_model alt;
     servo_in_t  same;
     logic signed [39:0] ffw_before, dmax;
     logic signed [63:0] i_f_before, i_t_before;
+    bit ok;
     string where;
-    where = hold ? "holdover" : "PLL";
-    $display("tb_servo: test REF_PORT change without a handover in %s", where);
+    where = {hold ? "holdover" : "PLL", handover ? " with commit_handover" : ""};
+    $display("tb_servo: test REF_PORT change without a switchover in %s", where);
     lock_two_ports(32'h5000_0000);
     if (hold) begin
       // Move the average away, then lose the link with a tight FFW_DMAX
@@ -1236,39 +1235,39 @@ module tb_servo;
             "holdover before the change (state %0d)", sts_servo_state));
     end
 
-    // Commit port 1 alone
+    // Commit port 1 and keep the model state of the old port
     to_commit_cycle();
     ffw_before = model.ffw;
     i_f_before = model.i_f;
     i_t_before = model.i_t;
     alt = new model;
     commit_applied = 1;
+    commit_handover = handover;
     cfg_ref_port = 3'd1;
     step();
     same = captured;
     same.ref_new = same.ref_old;
+    same.handover = 0;
     void'(alt.step(same, model_cfg()));
-    check(
-        model.state == ST_FLL && model.did_restart && model.ffw == ffw_before &&
-              model.i_f == i_f_before && model.i_t == i_t_before,
-        $sformatf("%s: model to FLL with the loops unchanged", where));
+    ok = model.state == ST_FLL && model.did_restart && !model.did_switchover;
+    ok &= model.ffw == ffw_before && model.i_f == i_f_before && model.i_t == i_t_before;
+    check(ok, $sformatf("%s: model to FLL with the loops unchanged", where));
     check(alt.state == (hold ? ST_HOLD : ST_PLL) && alt.ffw != ffw_before, $sformatf(
           "%s: without the change the FFW would move from %0d to %0d", where, ffw_before, alt.ffw));
+
+    // Results in cycle E + 64
     run_cycles(SERVO_LATENCY - 1);
-    check(
-        sts_servo_state == ST_FLL && exch_reseed == 1 && sts_locked == 0 && sts_switchover == 0 &&
-              $signed(
-        sts_ffw) == ffw_before, $sformatf(
-        "%s: state %0d, reseed %0b, locked %0b, FFW %0d (was %0d) in E + 64",
-        where,
-        sts_servo_state,
-        exch_reseed,
-        sts_locked,
-        $signed(
-            sts_ffw
-        ),
-        ffw_before
-        ));
+    ok = sts_servo_state == ST_FLL && exch_reseed == 1 && sts_locked == 0 && sts_switchover == 0;
+    check(ok, $sformatf(
+          "%s: state %0d, reseed %0b, locked %0b, switchover %0b in E + 64",
+          where,
+          sts_servo_state,
+          exch_reseed,
+          sts_locked,
+          sts_switchover
+          ));
+    check($signed(sts_ffw) == ffw_before, $sformatf(
+          "%s: FFW %0d, was %0d", where, $signed(sts_ffw), ffw_before));
 
     // Acquire on the new port
     to_commit();
@@ -1413,6 +1412,7 @@ module tb_servo;
     t_switchover();
     t_ref_change(0);
     t_ref_change(1);
+    t_ref_change(1, 1);
     hold_entries = 0;
     hold_exits   = 0;
     switchovers  = 0;
