@@ -193,6 +193,7 @@ module tb_servo;
   longint last_ph_sample = 0;
   int hold_entries = 0;
   int switchovers = 0;
+  int pll_commits = 0;
   int restarts = 0;
   int hold_exits = 0;
   longint last_ofs = 0;
@@ -1140,9 +1141,14 @@ module tb_servo;
   endtask
 
   // Stop in the cycle after the next epoch, where a commit is seen
-  task automatic to_commit_cycle();
+  task automatic to_commit_cycle(output longint e);
     while (!epoch) step();
+    e = cyc;
     step();
+  endtask
+
+  task automatic run_to(longint c);
+    while (cyc < c) step();
   endtask
 
   // Qualified switchover from port 2 to port 1
@@ -1152,12 +1158,13 @@ module tb_servo;
     servo_in_t  same;
     servo_out_t alt_out;
     logic [31:0] sp_before, e_expected;
+    longint e;
     int reseeds;
     $display("tb_servo: test switchover to port 1, phase %0d cycles ahead of port 2", SKEW);
     lock_two_ports(SKEW);
 
     // Commit the new port with the handover and keep the model state of the old port
-    to_commit_cycle();
+    to_commit_cycle(e);
     sp_before = model.sp;
     e_expected = sp_before - captured.port[2].ph;
     alt = new model;
@@ -1184,9 +1191,9 @@ module tb_servo;
           "model FFW %0d as on the old port %0d", model.ffw, alt.ffw));
 
     // Results in cycle E + 64
-    run_cycles(SERVO_LATENCY - 2);
+    run_to(e + SERVO_LATENCY - 1);
     check(sts_switchover == 0, "no switchover pulse before E + 64");
-    run_cycles(1);
+    run_to(e + SERVO_LATENCY);
     check(sts_switchover == 1 && exch_reseed == 0 && sts_servo_state == ST_PLL && sts_locked == 1,
           $sformatf(
           "switchover pulse %0b, reseed %0b, state %0d, locked %0b in E + 64",
@@ -1217,6 +1224,7 @@ module tb_servo;
     servo_in_t  same;
     logic signed [39:0] ffw_before, dmax;
     logic signed [63:0] i_f_before, i_t_before;
+    longint e;
     bit ok;
     string where;
     where = {hold ? "holdover" : "PLL", handover ? " with commit_handover" : ""};
@@ -1236,7 +1244,7 @@ module tb_servo;
     end
 
     // Commit port 1 and keep the model state of the old port
-    to_commit_cycle();
+    to_commit_cycle(e);
     ffw_before = model.ffw;
     i_f_before = model.i_f;
     i_t_before = model.i_t;
@@ -1256,7 +1264,7 @@ module tb_servo;
           "%s: without the change the FFW would move from %0d to %0d", where, ffw_before, alt.ffw));
 
     // Results in cycle E + 64
-    run_cycles(SERVO_LATENCY - 1);
+    run_to(e + SERVO_LATENCY);
     ok = sts_servo_state == ST_FLL && exch_reseed == 1 && sts_locked == 0 && sts_switchover == 0;
     check(ok, $sformatf(
           "%s: state %0d, reseed %0b, locked %0b, switchover %0b in E + 64",
@@ -1308,8 +1316,14 @@ module tb_servo;
     cfg_time_en = $urandom_range(0, 1);
     cfg_align_en = $urandom_range(0, 1);
     ref_old = cfg_ref_port;
-    if ($urandom_range(0, 3) == 0) cfg_ref_port = $urandom_range(0, P - 1);
-    commit_handover = (cfg_ref_port != ref_old) && ($urandom_range(0, 1) != 0);
+    if (model.state == ST_PLL) begin
+      pll_commits++;
+      cfg_ref_port = 3'((ref_old + $urandom_range(1, P - 1)) % P);
+      commit_handover = ($urandom_range(0, 3) != 0);
+    end else if ($urandom_range(0, 3) == 0) begin
+      cfg_ref_port = $urandom_range(0, P - 1);
+      commit_handover = (cfg_ref_port != ref_old) && ($urandom_range(0, 1) != 0);
+    end
     cfg_fll_gain = random_gain();
     cfg_freq_kp = random_gain();
     cfg_freq_ki = random_gain();
@@ -1423,6 +1437,7 @@ module tb_servo;
     check(hold_entries > 0 && hold_exits > 0, "random runs enter and leave holdover");
     $display("tb_servo: random runs switched over %0d times and restarted on a new port %0d times",
              switchovers, restarts);
+    $display("tb_servo: random runs committed %0d times in PLL", pll_commits);
     check(switchovers > 0 && restarts > 0, "random runs switch over and restart");
     check(epoch_errors == 0, $sformatf("epoch pulse off schedule %0d times", epoch_errors));
   endtask
