@@ -24,9 +24,6 @@ localparam int XL_OFS = 15;
 // Delay_Req table
 localparam int DREQ_ENTRIES = 4;
 
-// Cycles after an epoch by which all of its DREQ_EXPIRE pulses have been emitted
-localparam int XL_EXPIRE_SPAN = DREQ_ENTRIES;
-
 typedef struct {
   int          ref_port;
   logic [7:0]  domain;
@@ -159,7 +156,7 @@ class exch_chan_model;
   logic signed [47:0] held_p2;
   bit                 last_v;
   logic        [15:0] last_seq;
-  dreq_entry_t        table_q        [DREQ_ENTRIES];
+  dreq_entry_t        table_q      [DREQ_ENTRIES];
   longint             writes;
   bit                 ms_v;
   logic signed [63:0] ms;
@@ -175,10 +172,9 @@ class exch_chan_model;
 
   // Outputs of the next cycle and the schedule
   chan_out_t          out;
-  exch_ev_t           events         [           $];
+  exch_ev_t           events       [           $];
   int                 filt_backlog;
   int                 filt_prev;
-  int                 expire_backlog;
   longint             cycle;
 
   // Trace of decisions
@@ -206,7 +202,6 @@ class exch_chan_model;
     events.delete();
     filt_backlog = 0;
     filt_prev = 0;
-    expire_backlog = 0;
     cycle = 0;
     writes = 0;
     n_offsets = 0;
@@ -237,7 +232,6 @@ class exch_chan_model;
     events.delete();
     filt_backlog = 0;
     filt_prev = 0;
-    expire_backlog = 0;
     clear_channel();
     out.sts_valid = 0;
   endfunction
@@ -534,12 +528,15 @@ class exch_chan_model;
 
   // Age the table at an epoch and release the entries that reach the timeout
   function void age_table(logic [15:0] timeout);
+    int expired;
+    expired = 0;
     foreach (table_q[i])
     if (table_q[i].valid) begin
       if (table_q[i].age < 65535) table_q[i].age++;
       if (timeout != 0 && table_q[i].age >= int'(timeout)) begin
         table_q[i].valid = 0;
-        expire_backlog++;
+        count_later(XC_DREQ_EXPIRE, cycle + XL_PAIRING + expired);
+        expired++;
         n_expire++;
         if (trace)
           $display("exch_model: %s cycle %0d Delay_Req %0d expires", name, cycle, table_q[i].seq);
@@ -586,20 +583,14 @@ class exch_chan_model;
       ofs_rej  = 0;
     end
 
-    // Take this cycle's records, RX before TX, then age the table
+    // Match the Delay_Resp, age the table at an epoch, then keep the Delay_Req
     filt = 0;
     if (!hold) begin
       if (rx_v) rx_record(rx, cfg, filt);
-      if (tx_v) tx_record(tx, cfg, filt);
       if (epoch) age_table(cfg.exch_timeout);
+      if (tx_v) tx_record(tx, cfg, filt);
     end
     filt_prev = filt;
-
-    // Emit expiries one per cycle from the cycle after the epoch
-    if (expire_backlog > 0) begin
-      out.cnt_inc[XC_DREQ_EXPIRE] = 1;
-      expire_backlog--;
-    end
     cycle++;
   endfunction
 endclass

@@ -115,11 +115,6 @@ module tb_exchm;
   longint dut_ccnt[XC_W];
   string source_name[2] = '{"dut", "model"};
 
-  // DREQ_EXPIRE pulses are compared over a window after each epoch
-  localparam int EXPIRE_WINDOW = 8;
-  longint last_epoch = -1000;
-  int expire_win[2][2];
-
   // Message of one record
   typedef struct {
     logic [3:0]  mt;
@@ -243,14 +238,12 @@ module tb_exchm;
     return c;
   endfunction
 
-  // Compare the DUT outputs of this cycle with the model, DREQ_EXPIRE aside
+  // Compare the DUT outputs of this cycle with the model
   task automatic compare();
     exch_out_t e;
     string diff;
-    logic [XC_W-1:0] mask;
     e = model.out;
     diff = "";
-    mask = ~(XC_W'(1) << XC_DREQ_EXPIRE);
     if (ofs_valid !== e.ofs_valid)
       diff = {diff, $sformatf(" ofs_valid %0b/%0b", ofs_valid, e.ofs_valid)};
     else if (e.ofs_valid && ofs !== e.ofs)
@@ -266,8 +259,7 @@ module tb_exchm;
       };
     if (sts_big_ns !== e.sts_big_ns)
       diff = {diff, $sformatf(" sts_big_ns %h/%h", sts_big_ns, e.sts_big_ns)};
-    if ((cnt_inc & mask) !== (e.cnt_inc & mask))
-      diff = {diff, $sformatf(" cnt_inc %b/%b", cnt_inc, e.cnt_inc)};
+    if (cnt_inc !== e.cnt_inc) diff = {diff, $sformatf(" cnt_inc %b/%b", cnt_inc, e.cnt_inc)};
     if (sts_ref_valid !== e.sts_ref_valid)
       diff = {diff, $sformatf(" sts_ref_valid %0b/%0b", sts_ref_valid, e.sts_ref_valid)};
     if (cand_ofs_valid !== e.cand_ofs_valid)
@@ -278,53 +270,13 @@ module tb_exchm;
       diff = {diff, $sformatf(" sts_cand_ofs %0d/%0d", $signed(sts_cand_ofs), e.sts_cand_ofs)};
     if (sts_cand_mpd !== e.sts_cand_mpd)
       diff = {diff, $sformatf(" sts_cand_mpd %0d/%0d", sts_cand_mpd, e.sts_cand_mpd)};
-    if ((cand_cnt_inc & mask) !== (e.cand_cnt_inc & mask))
+    if (cand_cnt_inc !== e.cand_cnt_inc)
       diff = {diff, $sformatf(" cand_cnt_inc %b/%b", cand_cnt_inc, e.cand_cnt_inc)};
-    diff = {diff, compare_expire()};
     if (diff != "") begin
       mismatches++;
       if (mismatches <= 20) $display("tb_exchm: cycle %0d mismatch (seen/expected):%s", cyc, diff);
     end
   endtask
-
-  // Count DREQ_EXPIRE pulses in the window after the last epoch and compare at its end
-  function automatic string compare_expire();
-    string diff;
-    logic  seen [2][2];
-    diff = "";
-    seen[0][0] = cnt_inc[XC_DREQ_EXPIRE];
-    seen[1][0] = model.out.cnt_inc[XC_DREQ_EXPIRE];
-    seen[0][1] = cand_cnt_inc[XC_DREQ_EXPIRE];
-    seen[1][1] = model.out.cand_cnt_inc[XC_DREQ_EXPIRE];
-    for (int ch = 0; ch < 2; ch++) begin
-      for (int s = 0; s < 2; s++)
-      if (seen[s][ch] === 1'b1) begin
-        if (cyc > last_epoch && cyc <= last_epoch + EXPIRE_WINDOW) expire_win[s][ch]++;
-        else
-          diff = {
-            diff,
-            $sformatf(
-                " %s expiry %0d cycles after the epoch", ch ? "cand" : "ref", cyc - last_epoch
-            )
-          };
-      end
-      if (cyc == last_epoch + EXPIRE_WINDOW) begin
-        if (expire_win[0][ch] != expire_win[1][ch])
-          diff = {
-            diff,
-            $sformatf(
-                " %s expiries after the epoch %0d/%0d",
-                ch ? "cand" : "ref",
-                expire_win[0][ch],
-                expire_win[1][ch]
-            )
-          };
-        expire_win[0][ch] = 0;
-        expire_win[1][ch] = 0;
-      end
-    end
-    return diff;
-  endfunction
 
   // Note the offsets and counter pulses of one source in this cycle
   task automatic note(int s, logic ov, logic signed [63:0] o, logic [XC_W-1:0] ci, logic cov,
@@ -370,7 +322,6 @@ module tb_exchm;
       c = model_cfg();
       model.tick(c, nx_reseed, nx_epoch, rv, rr, tv, tr);
     end
-    if (nx_epoch) last_epoch = cyc;
     compare_on = 1;
     @(negedge clk);
     cyc++;
@@ -991,33 +942,11 @@ module tb_exchm;
     check(model_flag === value, $sformatf("model %s: %0b expected %0b", name, model_flag, value));
   endtask
 
-  // Model DREQ_EXPIRE pulses from the cycle after each epoch, DUT pulses inside its window
+  // DREQ_EXPIRE pulses one per expired entry from three cycles after each epoch
   task automatic expect_expire(longint epochs[$], int counts[$], string name, int ch = 0);
     longint exact[$];
-    longint got[$];
-    int n;
-    bit ok;
-    foreach (epochs[i]) for (int k = 1; k <= counts[i]; k++) exact.push_back(epochs[i] + k);
-    got = ch ? seen_ccnt_cycle[1][XC_DREQ_EXPIRE] : seen_cnt_cycle[1][XC_DREQ_EXPIRE];
-    check(got == exact, $sformatf("model %s: DREQ_EXPIRE pulses %p expected %p", name, got, exact));
-    got = ch ? seen_ccnt_cycle[0][XC_DREQ_EXPIRE] : seen_cnt_cycle[0][XC_DREQ_EXPIRE];
-    ok  = 1;
-    n   = 0;
-    foreach (epochs[i]) begin
-      int in_window;
-      in_window = 0;
-      foreach (got[j]) if (got[j] > epochs[i] && got[j] <= epochs[i] + EXPIRE_WINDOW) in_window++;
-      ok &= (in_window == counts[i]);
-      n += counts[i];
-    end
-    check(ok && got.size() == n, $sformatf(
-          "dut %s: DREQ_EXPIRE pulses %p, expected %p within %0d cycles after the epochs %p",
-          name,
-          got,
-          counts,
-          EXPIRE_WINDOW,
-          epochs
-          ));
+    foreach (epochs[i]) for (int k = 0; k < counts[i]; k++) exact.push_back(epochs[i] + 3 + k);
+    expect_count(XC_DREQ_EXPIRE, exact, name, ch);
   endtask
 
   task automatic pulse_epoch(output longint e);
@@ -1247,6 +1176,58 @@ module tb_exchm;
     end_test("Delay_Req expiry");
   endtask
 
+  // Delay_Resp, aging and Delay_Req in the cycle of an epoch
+  task automatic t_dreq_epoch_order();
+    longint n, n_stale, e[4];
+    $display("tb_exchm: test epoch in the cycle of a Delay_Resp and a Delay_Req");
+    cfg_exch_timeout = 2;
+    do_reset();
+    sync1(1, ns_ts(1150, 0), MS_NS);
+    idle(10);
+    table_dreq(1, 1);
+    idle(20);
+    pulse_epoch(n);
+    idle(20);
+    for (int s = 2; s <= 4; s++) begin
+      table_dreq(s, s);
+      idle(5);
+    end
+    idle(20);
+
+    // Entry 1 reaches the timeout with this epoch and still matches, entry 5 takes its place
+    table_dresp(1, n);
+    table_dreq(5, 5);
+    pulse_epoch(e[0]);
+    idle(20);
+    expect_mpd(1000 * U + 1, "answer with the expiring epoch");
+
+    // Entries 2 to 4 expire, entry 5 has aged once
+    pulse_epoch(e[1]);
+    idle(20);
+    for (int s = 6; s <= 8; s++) begin
+      table_dreq(s, s);
+      idle(5);
+    end
+    idle(20);
+
+    // Entry 5 expires and frees a place for 9 without an eviction
+    table_dreq(9, 9);
+    pulse_epoch(e[2]);
+    idle(20);
+    table_dresp(5, n_stale);
+    idle(20);
+    pulse_epoch(e[3]);
+    idle(20);
+    table_dresp(9, n);
+    idle(20);
+    expect_mpd(1000 * U + 9, "request of an epoch cycle starts at age 0");
+    expect_expire('{e[1], e[2], e[3]}, '{3, 1, 3}, "expiries");
+    expect_count(XC_DREQ_EVICT, '{}, "no eviction");
+    expect_count(XC_STALE_DRESP, '{n_stale + 3}, "expired entry 5 is stale");
+    cfg_exch_timeout = 0;
+    end_test("epoch order");
+  endtask
+
   // Candidate channel next to the reference channel
   task automatic t_candidate();
     longint n, nc, filt[$], cfilt[$];
@@ -1385,19 +1366,26 @@ module tb_exchm;
 
   // Totals over every random stream
   longint tot_evict, tot_expire, tot_late, tot_overwrite, tot_cand_ofs, tot_stale;
+  longint tot_epoch_record;
 
-  localparam int EPOCH_GUARD = 10;
+  // Epochs at least EPOCH_GAP cycles apart, so that their DREQ_EXPIRE pulses never meet
+  localparam int EPOCH_GAP = 16;
+  longint last_epoch;
+  bit table_record;
 
   function automatic bit chance(int percent);
     return ($urandom_range(0, 99) < percent);
   endfunction
 
-  // Within EPOCH_GUARD cycles of an epoch, where the order of aging and pairing is not defined
-  function automatic bit near_epoch(longint c);
+  // Periodic epochs, and now and then one in the cycle of a Delay_Req or Delay_Resp
+  function automatic bit epoch_due();
     longint r;
-    r = (c - epoch_base) % epoch_period;
-    if (r < 0) r += epoch_period;
-    return r <= EPOCH_GUARD || r >= epoch_period - EPOCH_GUARD;
+    r = (cyc - epoch_base) % epoch_period;
+    if (cyc < epoch_base) return 0;
+    if (r == 0) return 1;
+    return table_record && chance(
+        5
+    ) && cyc - last_epoch >= EPOCH_GAP && epoch_period - r >= EPOCH_GAP;
   endfunction
 
   function automatic int stream_port(int ch);
@@ -1533,8 +1521,9 @@ module tb_exchm;
         m = restamp(ch, st[ch].fup);
         put_rx(port, m);
         st[ch].fup_valid = 0;
-      end else if (pick >= 0 && !near_epoch(cyc) && chance(70)) begin
+      end else if (pick >= 0 && chance(70)) begin
         m = restamp(ch, st[ch].resp[pick].m);
+        table_record = 1;
         if (chance(3)) m.seq = m.seq + 1;
         if (chance(4)) m = spoil(m, 0);
         put_rx(port, m);
@@ -1571,7 +1560,8 @@ module tb_exchm;
     end
 
     // Delay_Req on the TX stream, away from the epochs
-    if (cyc >= st[ch].dreq_at && !near_epoch(cyc)) begin
+    if (cyc >= st[ch].dreq_at) begin
+      table_record = 1;
       if (!chance(3)) st[ch].dseq = st[ch].dseq + 1;
       m = chan_msg(ch, `MTO_MSG_DELAY_REQ, st[ch].dseq);
       m.pstep = random_pstep();
@@ -1610,7 +1600,6 @@ module tb_exchm;
     int junk_pct, change_per;
     msg_t   m;
     longint start;
-    longint stale0;
     $display("tb_exchm: random traffic, seed %0d, %0d cycles", seed, cycles);
     void'($urandom(seed));
     do_reset();
@@ -1632,21 +1621,25 @@ module tb_exchm;
     junk_pct = $urandom_range(2, 30);
     change_per = $urandom_range(2000, 20000);
     start = cyc;
-    stale0 = 0;
+    last_epoch = cyc;
     while (cyc - start < cycles) begin
-      // Commit, lone candidate changes and re-seed, never next to an epoch
-      if (!near_epoch(cyc)) begin
-        if ($urandom_range(0, change_per - 1) == 0) random_commit();
-        else if ($urandom_range(0, 9 * change_per) == 0) begin
-          if (chance(50)) cfg_cand_en = ~cfg_cand_en;
-          else cfg_cand_port = $urandom_range(0, P - 1);
-        end
+      // Commit, lone candidate changes and re-seed
+      if ($urandom_range(0, change_per - 1) == 0) random_commit();
+      else if ($urandom_range(0, 9 * change_per) == 0) begin
+        if (chance(50)) cfg_cand_en = ~cfg_cand_en;
+        else cfg_cand_port = $urandom_range(0, P - 1);
       end
       if ($urandom_range(0, 1999) == 0) nx_reseed = 1;
-      if (cyc >= epoch_base && (cyc - epoch_base) % epoch_period == 0) nx_epoch = 1;
 
+      // Channel streams, then the epoch
+      table_record = 0;
       stream_step(0);
       stream_step(1);
+      if (epoch_due()) begin
+        nx_epoch   = 1;
+        last_epoch = cyc;
+        tot_epoch_record += table_record;
+      end
 
       // Junk on every port, spoiled where a channel would use it
       for (int p = 0; p < P; p++) begin
@@ -1719,6 +1712,7 @@ module tb_exchm;
     t_pstep();
     t_dreq_table();
     t_dreq_expire();
+    t_dreq_epoch_order();
     t_candidate();
     base_config();
     for (int s = 1; s <= 24; s++) t_random(100_000, s);
@@ -1726,9 +1720,11 @@ module tb_exchm;
              tot_expire, tot_late);
     $display("tb_exchm: random totals: overwrites %0d, stale answers %0d, candidate offsets %0d",
              tot_overwrite, tot_stale, tot_cand_ofs);
+    $display("tb_exchm: random totals: epochs with a Delay_Req or Delay_Resp %0d",
+             tot_epoch_record);
     check(
         tot_evict > 0 && tot_expire > 0 && tot_late > 0 && tot_overwrite > 0 &&
-              tot_stale > 0 && tot_cand_ofs > 0,
+              tot_stale > 0 && tot_cand_ofs > 0 && tot_epoch_record > 0,
         "random streams evict, expire, answer late, overwrite and feed the candidate");
   endtask
 
