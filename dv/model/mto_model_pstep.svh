@@ -8,6 +8,8 @@ typedef struct {
   logic [31:0] rx_lat[8];
   logic [31:0] tx_lat[8];
   logic [31:0] asym[8];
+  logic [79:0] master_id;
+  logic [79:0] cand_master_id;
 } pstep_bank_t;
 
 typedef struct {
@@ -21,7 +23,8 @@ typedef struct {
 // Amount of a commit from the old active bank and the bank being applied, in 2^-32 ns
 function automatic pstep_t pstep_form(pstep_bank_t old_bank, pstep_bank_t new_bank,
                                       logic signed [63:0] cand_ofs, logic signed [63:0] ref_ofs,
-                                      logic cand_valid, logic ref_valid);
+                                      logic cand_valid, logic ref_valid,
+                                      logic new_ph_ok = 1'b1);
   pstep_t p;
   int r;
   wide_t d_rx, d_tx, d_a, amount;
@@ -35,8 +38,8 @@ function automatic pstep_t pstep_form(pstep_bank_t old_bank, pstep_bank_t new_ba
   p.s = ((d_tx - d_rx) >>> 1) - d_a;
 
   // Qualify a switchover against the old bank and the channel status
-  p.qualified = old_bank.cand_en && old_bank.cand_port == new_bank.ref_port && cand_valid &&
-      ref_valid;
+  p.qualified = old_bank.cand_en && old_bank.cand_port == new_bank.ref_port &&
+      new_bank.master_id == old_bank.cand_master_id && new_ph_ok && cand_valid && ref_valid;
   if (new_bank.ref_port == old_bank.ref_port) amount = -p.s;
   else if (p.qualified) amount = -(p.s + wide_t'(cand_ofs) - wide_t'(ref_ofs));
   else amount = 0;

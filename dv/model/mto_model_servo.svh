@@ -212,7 +212,8 @@ class servo_model;
 
     // Rebase the setpoint so that e carries over to the new port
     if (switchover) begin
-      sp = sp + in.port[in.ref_new&7].ph - in.port[in.ref_old&7].ph;
+      if (in.port[in.ref_old&7].ph_ok) sp = sp + in.port[in.ref_new&7].ph - in.port[in.ref_old&7].ph;
+      else sp = in.port[in.ref_new&7].ph + e_p;
       o.switchover = 1;
       did_switchover = 1;
     end
