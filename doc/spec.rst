@@ -1038,6 +1038,8 @@ Signal                  Dir  Width  Meaning
 ``cfg_cand_master_id``  in   80     Active ``CAND_MASTER_ID`` and
                                     ``CAND_MASTER_PORT``
 ``cfg_exch_timeout``    in   16     Active ``EXCH_TIMEOUT``
+``cfg_rx_lat``          in   32P    Active ``RX_LAT`` of every port
+``cfg_tx_lat``          in   32P    Active ``TX_LAT`` of every port
 ``epoch``               in   1      Epoch pulse from the servo
 ``reseed``              in   1      Pulse from the servo, re-seeds both gates
                                     of the reference channel
@@ -1065,9 +1067,10 @@ read ``CAND_CTRL.port`` for ``REF_PORT`` and ``cfg_cand_master_id`` for
 and expects the requestingPortIdentity ``{OWN_ID_HI, OWN_ID_LO,
 CAND_CTRL.port + 1}``. The candidate channel uses the same domain, gate,
 filter and timeout settings as the reference channel, and its ``reseed``
-input is tied low. It restarts like the reference channel on a generation
-change, and also on a change of ``CAND_CTRL.port`` or ``CAND_CTRL.enable``.
-While the enable is clear the channel restarts in every cycle, so it drops
+input is tied low. It restarts and follows generation changes as the
+reference channel does (see Gates), with ``CAND_CTRL.port``,
+``CAND_CTRL.enable`` and the candidate master identity in place of the
+reference's. While the enable is clear the channel restarts in every cycle, so it drops
 every record, counts nothing and sends no offset. The first records judged
 after an enable are those presented in the first cycle in which
 ``cfg_cand_en`` is set.
@@ -1231,17 +1234,42 @@ A seed or accepted delay sample updates ``mpd_f`` as above. A seed or
 accepted offset sets ``ofs_pred``, ``sts_ofs`` and ``ofs`` to the offset,
 pulses ``ofs_valid`` and counts OFFSETS.
 
-Reset, a generation change (``cfg_gen`` differs from its value in the previous
-cycle) and a reference change (``cfg_ref_port`` differs likewise) in cycle m
-restart the channel. A restart clears the held Sync, the last sequenceId,
-the Delay_Req table, the latest ``ms`` and the seeded state of ``mpd_f``,
-sets both seed flags and clears both counts. Every record and epoch pulse
-presented before cycle m is dropped, with its pending counter increments and
-outputs that are due after cycle m. Records presented in cycle m and later
-are judged against the new state. ``mpd_f`` and ``ofs_pred`` keep their
-values, so ``sts_mpd`` and ``sts_ofs`` still show the last results. The ``reseed`` pulse in cycle m sets both seed flags and clears
-both counts for every decision made after cycle m. It leaves the pairing
-state and ``mpd_f`` in place.
+Reset and a change of the channel's identity restart the channel: a change in
+cycle m of ``cfg_ref_port`` (``cfg_cand_port`` or ``cfg_cand_en`` for the
+candidate channel), ``cfg_domain``, ``cfg_master_id`` (``cfg_cand_master_id``)
+or ``cfg_own_clock_id`` against its value in the previous cycle. A restart
+clears the held Sync, the last sequenceId, the Delay_Req table, the latest
+``ms`` and the seeded state of ``mpd_f``, sets both seed flags and clears both
+counts. Every record and epoch pulse presented before cycle m is dropped,
+with its pending counter increments and outputs that are due after cycle m.
+Records presented in cycle m and later are judged against the new state.
+``mpd_f`` and ``ofs_pred`` keep their values, so ``sts_mpd`` and ``sts_ofs``
+still show the last results.
+
+A generation change without a restart (``cfg_gen`` differs from its value in
+the previous cycle, and nothing above changed) keeps the channel running, so a
+gain, limit or latency commit does not interrupt the offsets. The held Sync
+and every Delay_Req entry belong to the old generation from then on: a
+Follow_Up or Delay_Resp that matches one of them releases it without a pair
+and without counting it as stale, and a held Sync of the old generation is
+discarded by the next Sync as usual. The latest ``ms`` is cleared. The seed
+flags, the counts, ``ofs_pred`` and the seeded state of ``mpd_f`` are kept,
+and ``mpd_f`` is shifted by the change of the mean path delay that the
+commit's latencies cause on the channel's port p:
+
+   mpd_f = mpd_f + floor(-(Δrx + Δtx) / 2)
+
+with Δrx and Δtx the changes of ``RX_LAT[p]`` and ``TX_LAT[p]`` (active value
+after the change minus the value before, exact, 2^-16 ns). The shift is
+applied before any delay sample of the new generation reaches the filter,
+which is always the case because such a sample needs a new Delay_Req. The
+offsets stay continuous across the change because the pending step (see
+Reconfiguration) removes the offset shift of the same commit. A change of
+``ASYM`` needs no shift, because it enters only the offset.
+
+The ``reseed`` pulse in cycle m sets both seed flags and clears both counts
+for every decision made after cycle m. It leaves the pairing state and
+``mpd_f`` in place.
 
 Timing
 ^^^^^^
