@@ -1713,7 +1713,10 @@ changes of ``RX_LAT[r]``, ``TX_LAT[r]`` and ``ASYM[r]`` (new minus old, exact,
 
    s = floor((Δtx - Δrx) / 2) - Δa
 
-and the TOD must move by -s to follow it.
+and the TOD must move by -s to follow it. Because the exchange rounds the
+mean path delay down, an offset after the change can still differ by one LSB
+(2^-16 ns) from the one before it when Δrx + Δtx is odd, depending on the
+parity of each sample.
 
 ==========================================  =================================
 Commit                                      ``pstep_add`` (2^-32 ns)
