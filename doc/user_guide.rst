@@ -182,21 +182,27 @@ whole shadow bank is copied into the active bank, ``GEN`` increments and
 ``COMMIT_STS.applied`` is set. While a commit is pending, shadow writes and
 further commits are refused, so wait for ``applied`` before the next write.
 
-Every commit changes the generation, which restarts the exchange. Held Sync
-and Delay_Req messages are dropped, records that straddle the commit are
-counted as FILTERED, the delay filter is seeded again from the next delay
-sample, and both outlier gates take their next sample as a seed. No offset
-is formed after a commit until a Sync and a complete Delay_Req and Delay_Resp
-exchange have seeded the delay filter again.
+Every commit changes the generation. Records that straddle the commit are
+counted as FILTERED, and a Sync or Delay_Req held across it is released by
+its Follow_Up or Delay_Resp without a pair, so the exchange loses at most one
+Sync pair and one delay pair. The delay filter, the outlier gates and the
+offset prediction keep their state, and the delay filter is shifted by the
+change in mean path delay that new latencies cause. A change of
+``REF_PORT``, ``DOMAIN``, ``MASTER_*`` or ``OWN_ID_*`` restarts the exchange
+instead: the delay filter is seeded again from the next delay sample, both
+gates take their next sample as a seed, and no offset is formed until a Sync
+and a complete Delay_Req and Delay_Resp exchange have been seen.
 
 First lock
 ~~~~~~~~~~
 
 The sequence below is the one the closed-loop testbench runs. Your PTP stack
 sends Delay_Req messages through the MAC of the reference port with
-sourcePortIdentity ``{OWN_ID_HI, OWN_ID_LO, REF_PORT + 1}``. Because the
-exchange holds only the latest Delay_Req, the interval between them must be
-longer than the round trip to the master.
+sourcePortIdentity ``{OWN_ID_HI, OWN_ID_LO, REF_PORT + 1}``. The exchange
+keeps the last four Delay_Reqs, so a Delay_Resp can come late or out of
+order. A fifth Delay_Req sent before any of them is answered evicts the
+oldest (``XCNT`` DREQ_EVICT), and one left unanswered for ``EXCH_TIMEOUT``
+epochs is dropped (DREQ_EXPIRE).
 
 .. list-table::
    :header-rows: 1
@@ -440,8 +446,8 @@ of -1 ns is -1 s plus 999,999,999 ns.
      - Wait for ``applied``.
      - ``COMMIT_STS``
 
-The step is applied at the epoch that applies the commit, and it cancels any
-slew still remaining. A commit without ``COMMIT.step`` leaves the TOD alone
+The step is applied at the epoch that applies the commit, and it cancels any loop
+slew still remaining (a pending step stays). A commit without ``COMMIT.step`` leaves the TOD alone
 even though the ``STEP_*`` registers keep their values. After a step, PPS
 waits for the next whole second, and the periodic output skips the due times
 it has passed without firing. A ``SNAP`` capture in the cycle of the step
@@ -454,8 +460,7 @@ Reconfiguration
 
 You can change limits and thresholds while the block is locked. Write the
 shadow registers and commit. The new values are used by the loop update of
-the epoch that applies the commit, and the exchange restarts as for any
-commit.
+the epoch that applies the commit.
 
 You can change gains while locked. At the first phase-locked update after a
 commit that changed ``FREQ_KP``, the difference of the old and new
@@ -464,9 +469,51 @@ and moves only by the integral term of the new error. A ``FREQ_KI`` change
 needs no transfer. A ``TIME_KP`` or ``TIME_KI`` change keeps the trim and its
 integrator and applies from the next offset.
 
-In this release a new ``RX_LAT``, ``TX_LAT`` or ``ASYM`` of the reference
-port applies at once to the timestamps of the new generation, and the time
-loop sees the change as an offset. Program them before the first lock.
+You can re-trim ``RX_LAT``, ``TX_LAT`` and ``ASYM`` of the reference port
+while locked. The commit turns the offset change they cause into a pending
+step, which the TOD drains at up to half of ``SLEW_MAX`` per epoch while the
+time loop keeps working. Every timestamp carries the part still to come, so
+the offsets and the lock hold through the change. ``PSTEP_HI`` and
+``PSTEP_LO`` show what is left. A step keeps the pending step, because
+``OFFSET`` already excludes it.
+
+To move to another reference port, qualify it first on the candidate
+channel:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 62 30
+
+   * - Step
+     - Action
+     - Registers
+   * - 1
+     - Set the candidate port, enable it and give the new master's identity.
+       Send Delay_Reqs on the candidate port too. Commit.
+     - ``CAND_CTRL``, ``CAND_MASTER_*``
+   * - 2
+     - Wait until the candidate has offsets (``CAND_STS.valid``, and a
+       count that suits your filter), and check ``CAND_OFS`` and
+       ``CAND_MPD``.
+     - ``CAND_STS``, ``CAND_OFS_*``, ``CAND_MPD``
+   * - 3
+     - Write ``REF_PORT`` and ``MASTER_*`` of the new master (equal to
+       ``CAND_MASTER_*``) and commit.
+     - ``REF_PORT``, ``MASTER_*``, ``COMMIT``
+   * - 4
+     - Wait for ``IRQ_STATUS.switchover``. The offset difference between
+       the two references drains as a pending step.
+     - ``IRQ_STATUS``, ``PSTEP_*``
+
+The handover keeps the phase error and the FFW, and the lock and aligned
+status stay. If the switchover is not qualified when the commit applies (no
+candidate offset or no reference offset since the channel last restarted,
+another master, or no valid phase on the new port), the servo restarts
+acquisition on the new port from FLL with the FFW held, and the time loop
+then removes the new offset at the slew limit. Switch soon after a fresh
+candidate offset, because the block does not check its age. Offset
+differences above about 2.1 s saturate the pending step, so step the TOD
+instead.
 
 Holdover and recovery
 ~~~~~~~~~~~~~~~~~~~~~
@@ -511,11 +558,9 @@ Not available in this release
 
    * - Feature
      - State
-   * - Candidate channel and reference switchover
-     - Not available. The exchange runs one channel on ``REF_PORT``, and
-       ``IRQ_STATUS.switchover`` is never set.
-   * - Latency and asymmetry re-trim while locked as a pending step
-     - Not available. A change is not turned into a known pending step.
+   * - Switchover checks
+     - The age of the candidate offset is not checked, and an offset
+       difference beyond the pending step's range saturates.
 
 What was run
 ------------
