@@ -90,7 +90,7 @@ elab:
 
 # Mutation testing on copies under build/mutants
 mutants:
-	@python3 scripts/mutants.py run
+	@python3 scripts/mutants.py run $(if $(MUTANT_JOBS),--jobs $(MUTANT_JOBS))
 
 # Yosys synthesis for ASAP7 and OpenSTA timing, outside CI
 synth:
