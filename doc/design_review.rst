@@ -172,3 +172,107 @@ Second review
      - The transfer applies to the frequency loop only. A time-loop gain
        change keeps the trim and uses the new gains from the next offset.
      - Open (bumpless gain change is not built yet).
+
+Review of the reconfiguration plan
+----------------------------------
+
+The pending step, the Delay_Req table, the candidate channel and the
+switchover were reviewed as written in the specification, before their tests
+ran, by a reviewer who had no part in them. T11 was found while the units
+were joined at the top level.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - Every commit restarted both exchange channels. At 16 Sync/s a gain
+       commit stopped the offsets for up to three message intervals, could
+       run the servo into the exchange timeout, re-seeded the delay filter
+       from one sample and counted in-flight Follow_Ups as stale.
+     - major
+     - Only a change of the channel's identity restarts it. A generation
+       change releases held messages silently, keeps the gates and the
+       filter, and shifts the filter by the mean path delay change of the
+       new latencies.
+     - ``unit-exch`` and ``unit-exchm``.
+   * - T2
+     - The switchover rebase used the phase of a port whose tracker had no
+       valid phase, so the phase error after the handover was arbitrary.
+     - major
+     - A switchover needs a valid phase on the new port. Without a valid
+       phase on the old port the rebase keeps the last phase-locked error.
+     - ``unit-regs`` (no valid phase on the new port). The rebase without a
+       valid old phase is in the model and the RTL but has no directed
+       test.
+   * - T3
+     - A REF_PORT change that is not qualified is applied while locked,
+       and the time loop then sees the new port's raw offset.
+     - major
+     - No change. Whether a switchover is qualified depends on run-time
+       status that the range check cannot see when the commit is written.
+       The servo restarts acquisition with the FFW held, and the time loop
+       moves the TOD at the slew limit. The user guide gives the
+       qualification sequence.
+     - ``unit-servo`` (restart from PLL and from holdover).
+   * - T4
+     - The rate trim has no per-epoch limit, so after a large offset the
+       TOD can move by more than ``SLEW_MAX`` per epoch through the trim.
+     - major
+     - No change. ``SLEW_MAX`` bounds phase moves and ``TRIM_MAX`` bounds the
+       rate, and commits no longer cause offset jumps (T1 and the pending
+       step). The acceptance monitors account for the trim.
+     - Top-level reconfiguration tests, which check the slew bound with the
+       trim accounted.
+   * - T5
+     - A commanded step cleared the pending step, although ``OFFSET``, from
+       which firmware forms the step, already excludes it.
+     - minor
+     - A step keeps the pending step.
+     - ``unit-tod``.
+   * - T6
+     - A switchover between references more than about 2.1 s apart
+       saturates the pending step silently.
+     - minor
+     - No change. Listed in the known issues. Firmware steps the TOD for
+       such differences.
+     - Not tested.
+   * - T7
+     - The candidate offset has no age limit, so a switchover long after the
+       candidate stopped can use a stale offset.
+     - minor
+     - No change. Listed in the known issues.
+     - Not tested.
+   * - T8
+     - The qualification ignored the master identity, so a commit to
+       another master used an offset measured against the candidate's.
+     - minor
+     - The new ``MASTER_*`` must equal the old ``CAND_MASTER_*``.
+     - ``unit-regs``.
+   * - T9
+     - Clearing ``servo_en`` sets the FFW to zero at once.
+     - minor
+     - No change. Disabling the servo is not a reconfiguration while
+       locked, and the user guide states the behaviour.
+     - ``unit-servo``.
+   * - T10
+     - The offset shift of a latency change is not exact against the
+       exchange's rounding of the mean path delay.
+     - minor
+     - The specification states the one-LSB bound.
+     - ``unit-regs`` (the amount), ``unit-exch`` (the rounding).
+   * - T11
+     - The pending step of a commit was formed one cycle after
+       ``step_valid``, so the first leading TOD value of the new generation
+       lacked it and a timestamp taken in that cycle mixed the new latency
+       with the old pending step.
+     - major
+     - ``step_valid`` and ``pstep_valid`` both come in cycle E + 2 and the
+       TOD holds the generation back by one cycle, so the step, the pending
+       step and the new latencies start on one leading value.
+     - ``unit-tod``, ``unit-regs`` and ``top-step_epoch``.

@@ -530,6 +530,7 @@ module tb_top #(
 
   // Program the shadow bank for the frequency loop
   task automatic configure(int n);
+    bit [31:0] dgl_win;
     wr(A_CTRL, 32'h1);
     wr(A_REF_PORT, 0);
     wr(A_DOMAIN, 32'(cfg.domain));
@@ -572,7 +573,14 @@ module tb_top #(
     wr(A_ALIGN_THR, 32'h0100_0000);
     wr(A_UNALIGN_THR, 32'h0400_0000);
     wr(A_DLY_FILT, 3);
-    wr(A_DGL_WIN, 1 << (n - 6));
+    // Program the deglitch window only when asked, and otherwise check its reset value
+    if ($test$plusargs("PROGRAM_DGL_WIN")) begin
+      wr(A_DGL_WIN, 1 << (n - 6));
+    end else begin
+      rd(A_DGL_WIN, dgl_win);
+      check(dgl_win == 32'(1 << (n - 6)), $sformatf("DGL_WIN resets to 2^(N-6) = %0d (read %0d)",
+                                                    1 << (n - 6), dgl_win));
+    end
     wr(A_PPS_WIDTH, 1000);
     wr(A_PER_PERIOD, 32'(PER_PERIOD_NS));
     wr(A_PER_WIDTH, 64);
