@@ -1106,8 +1106,7 @@ the same cycle are both filtered, the second increment is emitted in the next
 cycle. A backlog of up to 3 increments is held and emitted one per cycle.
 
 The configuration is read in the cycle in which each step uses it. It changes
-only at a commit, which also changes the generation and so restarts the
-channel (see Gates).
+only at a commit, which also changes the generation (see Gates).
 
 Pairing
 ^^^^^^^
@@ -1267,6 +1266,16 @@ offsets stay continuous across the change because the pending step (see
 Reconfiguration) removes the offset shift of the same commit. A change of
 ``ASYM`` needs no shift, because it enters only the offset.
 
+Records presented before cycle m are paired, filtered and gated against the
+old state, so a pair completed before the change still gives its delay sample
+or offset with the unshifted ``mpd_f``. The shift takes the filter slot of a
+delay pair completed in cycle m + 1 and survives a later restart. No
+completing record may therefore be presented in cycles m to m + 4. This always
+holds in the core, because a record of the new generation needs a frame whose
+timestamp was taken after the commit, and records of the old generation
+presented from cycle m on are filtered. Generation changes must be at least
+14 cycles apart, which commits applied at epochs always are.
+
 The ``reseed`` pulse in cycle m sets both seed flags and clears both counts
 for every decision made after cycle m. It leaves the pairing state and
 ``mpd_f`` in place.
@@ -1294,11 +1303,18 @@ n + 15          ``cand_ofs_valid``, ``sts_cand_ofs``, ``sts_cand_valid`` set
 ==============  ==========================================================
 
 After a restart in cycle m, ``sts_ref_valid`` or ``sts_cand_valid`` is low
-from cycle m + 1.
+from cycle m + 1. After a generation change in cycle m, the shifted ``mpd_f``
+appears in cycle m + 15 and in ``sts_mpd`` or ``sts_cand_mpd`` in cycle m + 16.
 
 The delay gate decides in cycle n + 12 and the offset gate in cycle n + 14,
 so a ``reseed`` pulse in cycle m applies to delay samples with n >= m - 11 and
 to offsets with n >= m - 13.
+
+A record presented before a generation change completes with the
+configuration of the cycle in which each step uses it. ``EXCH_TIMEOUT`` is
+read in cycle n + 2, ``ASYM`` in cycle n + 7, ``DLY_GATE``, ``DLY_FILT`` and
+``RESEED_CNT`` of the delay gate in cycle n + 12, and ``OFS_GATE`` and
+``RESEED_CNT`` of the offset gate in cycle n + 14.
 
 Servo (``mto_servo``)
 ~~~~~~~~~~~~~~~~~~~~~

@@ -21,6 +21,8 @@ module mto_exch #(
     input  wire [                     2:0] cfg_cand_port,
     input  wire [                    79:0] cfg_cand_master_id,
     input  wire [                    15:0] cfg_exch_timeout,
+    input  wire [        32*NUM_PORTS-1:0] cfg_rx_lat,
+    input  wire [        32*NUM_PORTS-1:0] cfg_tx_lat,
     input  wire                            epoch,
     input  wire                            reseed,
     input  wire [           NUM_PORTS-1:0] s_rx_valid,
@@ -49,31 +51,50 @@ module mto_exch #(
 
   reg [GEN_W-1:0] gen_reg;
   reg [      2:0] ref_port_reg;
+  reg [      7:0] domain_reg;
+  reg [     79:0] master_id_reg;
+  reg [     63:0] own_clock_id_reg;
   reg [      2:0] cand_port_reg;
   reg             cand_en_reg;
+  reg [     79:0] cand_master_id_reg;
   reg             epoch_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      gen_reg       <= {GEN_W{1'b0}};
-      ref_port_reg  <= 3'd0;
-      cand_port_reg <= 3'd0;
-      cand_en_reg   <= 1'b0;
-      epoch_reg     <= 1'b0;
+      gen_reg            <= {GEN_W{1'b0}};
+      ref_port_reg       <= 3'd0;
+      domain_reg         <= 8'd0;
+      master_id_reg      <= 80'd0;
+      own_clock_id_reg   <= 64'd0;
+      cand_port_reg      <= 3'd0;
+      cand_en_reg        <= 1'b0;
+      cand_master_id_reg <= 80'd0;
+      epoch_reg          <= 1'b0;
     end else begin
-      gen_reg       <= cfg_gen;
-      ref_port_reg  <= cfg_ref_port;
-      cand_port_reg <= cfg_cand_port;
-      cand_en_reg   <= cfg_cand_en;
-      epoch_reg     <= epoch;
+      gen_reg            <= cfg_gen;
+      ref_port_reg       <= cfg_ref_port;
+      domain_reg         <= cfg_domain;
+      master_id_reg      <= cfg_master_id;
+      own_clock_id_reg   <= cfg_own_clock_id;
+      cand_port_reg      <= cfg_cand_port;
+      cand_en_reg        <= cfg_cand_en;
+      cand_master_id_reg <= cfg_cand_master_id;
+      epoch_reg          <= epoch;
     end
   end
 
-  // Restart a channel on a new generation or port, hold the candidate while disabled
+  // Restart a channel on a new identity, hold the candidate while disabled
   wire gen_change = (cfg_gen != gen_reg);
-  wire ref_clear = gen_change || (cfg_ref_port != ref_port_reg);
-  wire        cand_clear = gen_change || (cfg_cand_port != cand_port_reg) ||
-                           (cfg_cand_en != cand_en_reg) || !cfg_cand_en;
+  wire shared_change = (cfg_domain != domain_reg) || (cfg_own_clock_id != own_clock_id_reg);
+  wire ref_clear = shared_change || (cfg_ref_port != ref_port_reg) ||
+                   (cfg_master_id != master_id_reg);
+  wire cand_clear = shared_change || (cfg_cand_port != cand_port_reg) ||
+                    (cfg_cand_en != cand_en_reg) || (cfg_cand_master_id != cand_master_id_reg) ||
+                    !cfg_cand_en;
+
+  // Carry on across any other generation change
+  wire ref_step = gen_change && !ref_clear;
+  wire cand_step = gen_change && !cand_clear;
   wire [15:0] ref_port_number = {13'd0, ref_port_reg} + 16'd1;
   wire [15:0] cand_port_number = {13'd0, cand_port_reg} + 16'd1;
 
@@ -83,6 +104,8 @@ module mto_exch #(
   wire ref_tx_valid;
   wire [TXR_W-1:0] ref_tx_rec;
   wire [31:0] ref_asym;
+  wire [31:0] ref_rx_lat;
+  wire [31:0] ref_tx_lat;
 
   mto_exch_sel #(
       .NUM_PORTS(NUM_PORTS)
@@ -91,6 +114,8 @@ module mto_exch #(
       .rst       (rst),
       .port      (cfg_ref_port),
       .cfg_asym  (cfg_asym),
+      .cfg_rx_lat(cfg_rx_lat),
+      .cfg_tx_lat(cfg_tx_lat),
       .s_rx_valid(s_rx_valid),
       .s_rx_rec  (s_rx_rec),
       .s_tx_valid(s_tx_valid),
@@ -99,19 +124,24 @@ module mto_exch #(
       .m_rx_rec  (ref_rx_rec),
       .m_tx_valid(ref_tx_valid),
       .m_tx_rec  (ref_tx_rec),
-      .m_asym    (ref_asym)
+      .m_asym    (ref_asym),
+      .m_rx_lat  (ref_rx_lat),
+      .m_tx_lat  (ref_tx_lat)
   );
 
   mto_exch_chan u_chan (
       .clk             (clk),
       .rst             (rst),
       .clear           (ref_clear),
+      .step            (ref_step),
       .reseed          (reseed),
       .cfg_gen         (gen_reg),
       .cfg_domain      (cfg_domain),
       .cfg_master_id   (cfg_master_id),
       .cfg_own_id      ({cfg_own_clock_id, ref_port_number}),
       .cfg_asym        (ref_asym),
+      .cfg_rx_lat      (ref_rx_lat),
+      .cfg_tx_lat      (ref_tx_lat),
       .cfg_dly_gate    (cfg_dly_gate),
       .cfg_ofs_gate    (cfg_ofs_gate),
       .cfg_reseed_cnt  (cfg_reseed_cnt),
@@ -139,6 +169,8 @@ module mto_exch #(
   wire             cand_tx_valid;
   wire [TXR_W-1:0] cand_tx_rec;
   wire [     31:0] cand_asym;
+  wire [     31:0] cand_rx_lat;
+  wire [     31:0] cand_tx_lat;
 
   mto_exch_sel #(
       .NUM_PORTS(NUM_PORTS)
@@ -147,6 +179,8 @@ module mto_exch #(
       .rst       (rst),
       .port      (cfg_cand_port),
       .cfg_asym  (cfg_asym),
+      .cfg_rx_lat(cfg_rx_lat),
+      .cfg_tx_lat(cfg_tx_lat),
       .s_rx_valid(s_rx_valid),
       .s_rx_rec  (s_rx_rec),
       .s_tx_valid(s_tx_valid),
@@ -155,7 +189,9 @@ module mto_exch #(
       .m_rx_rec  (cand_rx_rec),
       .m_tx_valid(cand_tx_valid),
       .m_tx_rec  (cand_tx_rec),
-      .m_asym    (cand_asym)
+      .m_asym    (cand_asym),
+      .m_rx_lat  (cand_rx_lat),
+      .m_tx_lat  (cand_tx_lat)
   );
 
   /* verilator lint_off PINCONNECTEMPTY */
@@ -163,12 +199,15 @@ module mto_exch #(
       .clk             (clk),
       .rst             (rst),
       .clear           (cand_clear),
+      .step            (cand_step),
       .reseed          (1'b0),
       .cfg_gen         (gen_reg),
       .cfg_domain      (cfg_domain),
       .cfg_master_id   (cfg_cand_master_id),
       .cfg_own_id      ({cfg_own_clock_id, cand_port_number}),
       .cfg_asym        (cand_asym),
+      .cfg_rx_lat      (cand_rx_lat),
+      .cfg_tx_lat      (cand_tx_lat),
       .cfg_dly_gate    (cfg_dly_gate),
       .cfg_ofs_gate    (cfg_ofs_gate),
       .cfg_reseed_cnt  (cfg_reseed_cnt),

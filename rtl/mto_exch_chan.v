@@ -6,12 +6,15 @@ module mto_exch_chan (
     input  wire                  clk,
     input  wire                  rst,
     input  wire                  clear,
+    input  wire                  step,
     input  wire                  reseed,
     input  wire [`MTO_GEN_W-1:0] cfg_gen,
     input  wire [           7:0] cfg_domain,
     input  wire [          79:0] cfg_master_id,
     input  wire [          79:0] cfg_own_id,
     input  wire [          31:0] cfg_asym,
+    input  wire [          31:0] cfg_rx_lat,
+    input  wire [          31:0] cfg_tx_lat,
     input  wire [          31:0] cfg_dly_gate,
     input  wire [          31:0] cfg_ofs_gate,
     input  wire [           7:0] cfg_reseed_cnt,
@@ -43,6 +46,11 @@ module mto_exch_chan (
   localparam KIND_SYNC = 1'b0;
   localparam KIND_DELAY = 1'b1;
   localparam BACKLOG_MAX = 2'd3;
+  // Cycles from a generation change to its effect on each stage
+  localparam STEP_RETIRE = 1;
+  localparam STEP_SUM = 2;
+  localparam STEP_MS_DROP = 7;
+  localparam STEP_SHIFT = 13;
 
   // Extract record fields
   wire [3:0] rx_type = s_rx_rec[`MTO_PR_MSG_TYPE];
@@ -138,9 +146,58 @@ module mto_exch_chan (
     end
   end
 
+  // Delay a generation change to each stage it acts on
+  //
+  // These registers ignore a restart, because a restart after the change must
+  // not lose the shift of mpd_f that the change has already made.
+  reg [STEP_SHIFT:1] step_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      step_reg <= {STEP_SHIFT{1'b0}};
+    end else begin
+      step_reg <= {step_reg[STEP_SHIFT-1:1], step};
+    end
+  end
+
+  // Take the latency changes of the channel's port
+  reg [31:0] rx_lat_prev_reg;
+  reg [31:0] tx_lat_prev_reg;
+  reg [32:0] rx_lat_fall_reg;
+  reg [32:0] tx_lat_fall_reg;
+  reg [32:0] lat_half_reg;
+
+  wire [32:0] rx_lat_fall = {1'b0, rx_lat_prev_reg} - {1'b0, cfg_rx_lat};
+  wire [32:0] tx_lat_fall = {1'b0, tx_lat_prev_reg} - {1'b0, cfg_tx_lat};
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire        [        33:0] lat_fall_sum = {rx_lat_fall_reg[32], rx_lat_fall_reg} +
+                                            {tx_lat_fall_reg[32], tx_lat_fall_reg};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    rx_lat_prev_reg <= cfg_rx_lat;
+    tx_lat_prev_reg <= cfg_tx_lat;
+    if (step_reg[STEP_RETIRE]) begin
+      rx_lat_fall_reg <= rx_lat_fall;
+      tx_lat_fall_reg <= tx_lat_fall;
+    end
+    // Halve the falling sum by dropping its low bit, which rounds down
+    if (step_reg[STEP_SUM]) begin
+      lat_half_reg <= lat_fall_sum[33:1];
+    end
+  end
+
+  // Hold the shift until its slot in the filter
+  //
+  // Generation changes are at least 2^N cycles apart, so the halved sum stays
+  // in place until the slot comes.
+  wire [63:0] shift_value = {{31{lat_half_reg[32]}}, lat_half_reg};
+
   // Pair messages
   reg held_sync_valid_reg;
   reg held_sync_valid_next;
+  reg held_sync_old_reg;
+  reg held_sync_old_next;
   reg [15:0] held_sync_seq_reg;
   reg [TS_W-1:0] held_sync_ts_reg;
   reg [63:0] held_sync_corr_reg;
@@ -172,9 +229,11 @@ module mto_exch_chan (
   wire dresp_in = rx_keep_reg && rx_dresp_reg;
   wire gap = sync_in && last_seq_valid_reg && (rx_seq_reg != last_seq_reg + 16'd1);
   wire one_step = sync_in && !rx_two_step_reg;
-  wire fup_match = fup_in && held_sync_valid_reg && (rx_seq_reg == held_sync_seq_reg);
+  wire fup_hit = fup_in && held_sync_valid_reg && (rx_seq_reg == held_sync_seq_reg);
+  wire fup_match = fup_hit && !held_sync_old_reg;
 
   // Match Delay_Resps against the Delay_Req table
+  wire dresp_hit;
   wire dresp_match;
   wire [TS_W-1:0] dreq_ts;
   wire [PSTEP_W-1:0] dreq_pstep;
@@ -185,6 +244,7 @@ module mto_exch_chan (
       .clk             (clk),
       .rst             (rst),
       .clear           (clear),
+      .retire          (step_reg[STEP_RETIRE]),
       .cfg_exch_timeout(cfg_exch_timeout),
       .epoch           (epoch_reg),
       .s_req_valid     (tx_keep_reg),
@@ -193,6 +253,7 @@ module mto_exch_chan (
       .s_req_pstep     (tx_pstep_reg),
       .s_resp_valid    (dresp_in),
       .s_resp_seq      (rx_seq_reg),
+      .m_hit           (dresp_hit),
       .m_match         (dresp_match),
       .m_ts            (dreq_ts),
       .m_pstep         (dreq_pstep),
@@ -217,6 +278,7 @@ module mto_exch_chan (
 
   always @* begin
     held_sync_valid_next = held_sync_valid_reg;
+    held_sync_old_next   = held_sync_old_reg;
     last_seq_valid_next  = last_seq_valid_reg;
     pair_valid_next      = one_step || fup_match || dresp_match;
     pair_kind_next       = KIND_SYNC;
@@ -229,16 +291,19 @@ module mto_exch_chan (
     // Hold a two-step Sync, drop any older one
     if (sync_in) begin
       held_sync_valid_next = rx_two_step_reg;
+      held_sync_old_next   = 1'b0;
       last_seq_valid_next  = 1'b1;
     end
 
-    // Complete from the held Sync
-    if (fup_match) begin
+    // Release the held Sync, complete a pair only in its own generation
+    if (fup_hit) begin
       held_sync_valid_next = 1'b0;
-      pair_a_next          = held_sync_opd;
-      pair_c1_next         = held_sync_corr_reg;
-      pair_c2_next         = rx_corr_reg;
-      pair_p_next          = held_sync_pstep_reg;
+    end
+    if (fup_match) begin
+      pair_a_next  = held_sync_opd;
+      pair_c1_next = held_sync_corr_reg;
+      pair_c2_next = rx_corr_reg;
+      pair_p_next  = held_sync_pstep_reg;
     end
 
     // Complete a delay pair from the table entry
@@ -248,11 +313,17 @@ module mto_exch_chan (
       pair_b_next    = dreq_opd;
       pair_p_next    = dreq_pstep;
     end
+
+    // Retire the held Sync after the last records of the old generation
+    if (step_reg[STEP_RETIRE]) begin
+      held_sync_old_next = 1'b1;
+    end
   end
 
   always @(posedge clk) begin
     if (rst || clear) begin
       held_sync_valid_reg <= 1'b0;
+      held_sync_old_reg   <= 1'b0;
       last_seq_valid_reg  <= 1'b0;
       pair_valid_reg      <= 1'b0;
       stale_fup_reg       <= 1'b0;
@@ -260,10 +331,11 @@ module mto_exch_chan (
       gap_reg             <= 1'b0;
     end else begin
       held_sync_valid_reg <= held_sync_valid_next;
+      held_sync_old_reg   <= held_sync_old_next;
       last_seq_valid_reg  <= last_seq_valid_next;
       pair_valid_reg      <= pair_valid_next;
-      stale_fup_reg       <= fup_in && !fup_match;
-      stale_dresp_reg     <= dresp_in && !dresp_match;
+      stale_fup_reg       <= fup_in && !fup_hit;
+      stale_dresp_reg     <= dresp_in && !dresp_hit;
       gap_reg             <= gap;
     end
     if (sync_in) begin
@@ -321,6 +393,9 @@ module mto_exch_chan (
       .rst           (rst),
       .clear         (clear),
       .reseed        (reseed),
+      .ms_drop       (step_reg[STEP_MS_DROP]),
+      .shift_valid   (step_reg[STEP_SHIFT]),
+      .shift_value   (shift_value),
       .cfg_asym      (cfg_asym),
       .cfg_dly_gate  (cfg_dly_gate),
       .cfg_ofs_gate  (cfg_ofs_gate),

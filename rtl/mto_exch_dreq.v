@@ -6,6 +6,7 @@ module mto_exch_dreq (
     input  wire                    clk,
     input  wire                    rst,
     input  wire                    clear,
+    input  wire                    retire,
     input  wire [            15:0] cfg_exch_timeout,
     input  wire                    epoch,
     input  wire                    s_req_valid,
@@ -14,6 +15,7 @@ module mto_exch_dreq (
     input  wire [`MTO_PSTEP_W-1:0] s_req_pstep,
     input  wire                    s_resp_valid,
     input  wire [            15:0] s_resp_seq,
+    output wire                    m_hit,
     output wire                    m_match,
     output wire [   `MTO_TS_W-1:0] m_ts,
     output wire [`MTO_PSTEP_W-1:0] m_pstep,
@@ -35,6 +37,7 @@ module mto_exch_dreq (
 
   // Entries and their write order
   reg     [        ENTRIES-1:0] valid_reg;
+  reg     [        ENTRIES-1:0] old_reg;
   reg     [  SEQ_W*ENTRIES-1:0] seq_reg;
   reg     [   TS_W*ENTRIES-1:0] ts_reg;
   reg     [PSTEP_W*ENTRIES-1:0] pstep_reg;
@@ -122,12 +125,18 @@ module mto_exch_dreq (
     end
   end
 
-  // Write, release and age the entries
+  // Write, release and age the entries, retire them all at a generation change
   always @(posedge clk) begin
     if (rst || clear) begin
       valid_reg <= {ENTRIES{1'b0}};
+      old_reg   <= {ENTRIES{1'b0}};
     end else begin
       valid_reg <= write | (valid_reg & ~resp_hit & ~expire);
+      if (retire) begin
+        old_reg <= {ENTRIES{1'b1}};
+      end else begin
+        old_reg <= old_reg & ~write;
+      end
     end
     if (rst) begin
       older_reg <= {ENTRIES * ENTRIES{1'b0}};
@@ -181,7 +190,8 @@ module mto_exch_dreq (
     end
   end
 
-  assign m_match    = |resp_hit;
+  assign m_hit      = |resp_hit;
+  assign m_match    = |(resp_hit & ~old_reg);
   assign m_ts       = match_ts;
   assign m_pstep    = match_pstep;
   assign evict_inc  = evict_reg;

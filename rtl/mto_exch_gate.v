@@ -5,6 +5,9 @@ module mto_exch_gate (
     input  wire        rst,
     input  wire        clear,
     input  wire        reseed,
+    input  wire        ms_drop,
+    input  wire        shift_valid,
+    input  wire [63:0] shift_value,
     input  wire [31:0] cfg_asym,
     input  wire [31:0] cfg_dly_gate,
     input  wire [31:0] cfg_ofs_gate,
@@ -80,7 +83,9 @@ module mto_exch_gate (
       ms_valid_reg   <= 1'b0;
     end else begin
       pre1_valid_reg <= sync_ok || delay_ok;
-      if (sync_in) begin
+      if (ms_drop) begin
+        ms_valid_reg <= 1'b0;
+      end else if (sync_in) begin
         ms_valid_reg <= !s_big;
       end
     end
@@ -187,7 +192,10 @@ module mto_exch_gate (
   // Round half up by adding bit k-1 of d as a carry, which saves an adder in the loop
   wire [15:0] d_low = e1_diff_reg[15:0];
   wire d_round = (cfg_dly_filt != 4'd0) && d_low[cfg_dly_filt-4'd1];
-  wire [32:0] filt_lo_sum = {1'b0, mpd_f_reg[31:0]} + {1'b0, d_shifted[31:0]} + {32'd0, d_round};
+  // Shift mpd_f in an empty slot after a generation change, through the same adders
+  wire [31:0] filt_lo_step = shift_valid ? shift_value[31:0] : d_shifted[31:0];
+  wire filt_lo_carry = !shift_valid && d_round;
+  wire [32:0] filt_lo_sum = {1'b0, mpd_f_reg[31:0]} + {1'b0, filt_lo_step} + {32'd0, filt_lo_carry};
   wire dly_beyond = (cfg_dly_gate != 32'd0) && beyond_gate(e1_diff_reg, cfg_dly_gate);
   wire [8:0] dly_count_inc = {1'b0, dly_count_reg} + 9'd1;
 
@@ -242,6 +250,7 @@ module mto_exch_gate (
   reg  [31:0] e2_hi_reg;
   reg         dly_outlier_reg;
   reg         dly_restart_reg;
+  reg         e2_shift_reg;
 
   always @(posedge clk) begin
     if (rst || clear) begin
@@ -265,7 +274,16 @@ module mto_exch_gate (
         mpd_ok_reg <= 1'b1;
       end
     end
-    if (e1_valid_reg) begin
+    if (rst) begin
+      e2_shift_reg <= 1'b0;
+    end else begin
+      e2_shift_reg <= shift_valid;
+    end
+    if (shift_valid) begin
+      e2_lo_reg    <= filt_lo_sum[31:0];
+      e2_carry_reg <= filt_lo_sum[32];
+      e2_hi_reg    <= shift_value[63:32];
+    end else if (e1_valid_reg) begin
       e2_kind_reg <= e1_kind_reg;
       if (e1_kind_reg == KIND_DELAY) begin
         e2_value_reg <= e1_value_reg;
@@ -287,6 +305,8 @@ module mto_exch_gate (
   always @(posedge clk) begin
     if (rst) begin
       mpd_f_reg <= 64'd0;
+    end else if (e2_shift_reg) begin
+      mpd_f_reg <= {filt_hi_sum, e2_lo_reg};
     end else if (!clear) begin
       if (e2_seed_reg) begin
         mpd_f_reg <= e2_value_reg;

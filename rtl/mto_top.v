@@ -428,6 +428,8 @@ module mto_top #(
     .cfg_cand_port      (cfg_cand_port),
     .cfg_cand_master_id (cfg_cand_master_id),
     .cfg_exch_timeout (cfg_exch_timeout),
+    .cfg_rx_lat       (cfg_rx_lat),
+    .cfg_tx_lat       (cfg_tx_lat),
     .epoch            (epoch),
     .reseed           (exch_reseed),
     .s_rx_valid       (rx_rec_valid),

@@ -4,6 +4,11 @@ module mto_exch_chk (
     input logic        clk,
     input logic        rst,
     input logic        clear,
+    input logic        step,
+    input logic        shift_valid,
+    input logic        shift_write,
+    input logic        dly_write,
+    input logic        held_old,
     input logic        s_rx_valid,
     input logic        s_tx_valid,
     input logic        pair_valid,
@@ -39,6 +44,23 @@ module mto_exch_chk (
   assert property (disable iff (rst || clear)
     pair_valid |=> !pair_valid ##1 !pair_valid ##1 !pair_valid)
   else $error("mto_exch: completing records less than 4 cycles apart");
+
+  // A generation change keeps its five cycles free of completing records, so the
+  // shift of mpd_f finds the filter slot empty and every reader sees it
+  a_step_slot :
+  assert property (step |-> ##3 !pair_valid [* 5])
+  else $error("mto_exch: completing record within five cycles of a generation change");
+  a_step_spacing :
+  assert property (step |=> !step [* 13])
+  else $error("mto_exch: generation changes less than 14 cycles apart");
+  a_shift_empty :
+  assert property (shift_valid |-> !gate_st1_valid);
+  a_shift_alone :
+  assert property (!(shift_write && dly_write));
+
+  // A restart clears the retired Sync
+  a_clear_old :
+  assert property (clear |=> !held_old);
 
   // Gate stages never hold two samples that share state
   a_gate_spacing :
@@ -95,6 +117,9 @@ module mto_exch_dreq_chk #(
     input logic                       evict,
     input logic [                2:0] expire_sum,
     input logic [                2:0] expire_left,
+    input logic                       retire,
+    input logic [        ENTRIES-1:0] old_reg,
+    input logic                       m_hit,
     input logic                       m_match,
     input logic                       evict_inc,
     input logic                       expire_inc
@@ -145,8 +170,18 @@ module mto_exch_dreq_chk #(
   assert property ($onehot0(write));
   a_write_with_req :
   assert property ((write != '0) == s_req_valid);
+  a_hit :
+  assert property (m_hit == (resp_hit != '0));
   a_match :
-  assert property (m_match == (resp_hit != '0));
+  assert property (m_match == ((resp_hit & ~old_reg) != '0));
+  a_match_hit :
+  assert property (m_match |-> m_hit);
+
+  // A generation change retires every entry, a Delay_Req makes its entry current
+  a_retire_all :
+  assert property (disable iff (rst || clear) retire |=> (old_reg == '1));
+  a_write_current :
+  assert property (disable iff (rst || clear) !retire |=> ((old_reg & $past(write)) == '0));
 
   // Eviction only from a full table that nothing releases
   a_evict_full :
@@ -176,6 +211,11 @@ bind mto_exch_chan mto_exch_chk u_exch_chk (
     .clk           (clk),
     .rst           (rst),
     .clear         (clear),
+    .step          (step),
+    .shift_valid   (u_gate.shift_valid),
+    .shift_write   (u_gate.e2_shift_reg),
+    .dly_write     (u_gate.e2_seed_reg || u_gate.e2_filt_reg),
+    .held_old      (held_sync_old_reg),
     .s_rx_valid    (s_rx_valid),
     .s_tx_valid    (s_tx_valid),
     .pair_valid    (pair_valid_reg),
@@ -212,6 +252,9 @@ bind mto_exch_dreq mto_exch_dreq_chk u_dreq_chk (
     .evict       (evict),
     .expire_sum  (expire_sum),
     .expire_left (expire_left),
+    .retire      (retire),
+    .old_reg     (old_reg),
+    .m_hit       (m_hit),
     .m_match     (m_match),
     .evict_inc   (evict_inc),
     .expire_inc  (expire_inc)
