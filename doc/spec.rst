@@ -1270,9 +1270,9 @@ Records presented before cycle m are paired, filtered and gated against the
 old state, so a pair completed before the change still gives its delay sample
 or offset with the unshifted ``mpd_f``. The shift takes the filter slot of a
 delay pair completed in cycle m + 1 and survives a later restart. No
-completing record may therefore be presented in cycles m to m + 4. This always
-holds in the core, because a record of the new generation needs a frame whose
-timestamp was taken after the commit, and records of the old generation
+completing record may therefore be presented in cycles m to m + 4. This
+holds in the core, because a record of the new generation needs an SFD taken
+after the commit and then its whole frame, and records of the old generation
 presented from cycle m on are filtered. Generation changes must be at least
 14 cycles apart, which commits applied at epochs always are.
 

@@ -189,7 +189,7 @@ module mto_exch_chan (
 
   // Hold the shift until its slot in the filter
   //
-  // Generation changes are at least 2^N cycles apart, so the halved sum stays
+  // Generation changes are at least 14 cycles apart, so the halved sum stays
   // in place until the slot comes.
   wire [63:0] shift_value = {{31{lat_half_reg[32]}}, lat_half_reg};
 

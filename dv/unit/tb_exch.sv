@@ -54,6 +54,8 @@ module tb_exch;
   logic [        2:0] cfg_cand_port = 3'd2;
   logic [       79:0] cfg_cand_master_id = {CAND_CLOCK, CAND_PORT};
   logic [       15:0] cfg_exch_timeout = '0;
+  logic [   32*P-1:0] cfg_rx_lat = '0;
+  logic [   32*P-1:0] cfg_tx_lat = '0;
   logic               epoch = 1'b0;
   logic               reseed = 1'b0;
   logic [      P-1:0] s_rx_valid = '0;
@@ -94,6 +96,8 @@ module tb_exch;
       .cfg_cand_port     (cfg_cand_port),
       .cfg_cand_master_id(cfg_cand_master_id),
       .cfg_exch_timeout  (cfg_exch_timeout),
+      .cfg_rx_lat        (cfg_rx_lat),
+      .cfg_tx_lat        (cfg_tx_lat),
       .epoch             (epoch),
       .reseed            (reseed),
       .s_rx_valid        (s_rx_valid),
@@ -219,6 +223,7 @@ module tb_exch;
     EV_OFS,
     EV_BIG,
     EV_MPDF,
+    EV_SHIFT,
     EV_EVICT,
     EV_EXPIRE
   } ev_kind_t;
@@ -235,8 +240,8 @@ module tb_exch;
   typedef struct {
     int    decide;
     bit    delay;
+    bit    shift;
     i128_t value;
-    i128_t asym;
   } sample_t;
 
   typedef struct {
@@ -246,12 +251,16 @@ module tb_exch;
     i128_t       p3;
     int          age;
     longint      stamp;
+    bit          old;
   } entry_t;
 
   // What a channel sees in one cycle
   typedef struct {
     bit               active;
     bit               change;
+    bit               step;
+    i128_t            rx_lat_step;
+    i128_t            tx_lat_step;
     int               port;
     logic [79:0]      master_id;
     logic [7:0]       domain;
@@ -292,6 +301,7 @@ module tb_exch;
 
     // Pairing state
     bit             hs_valid;
+    bit             hs_old;
     logic    [15:0] hs_seq;
     logic    [93:0] hs_t2;
     i128_t          hs_corr;
@@ -313,6 +323,7 @@ module tb_exch;
     int             ofs_count;
     int             backlog;
     int             expire_backlog;
+    i128_t          asym_seen      [     16];
 
     // Status as seen at the outputs
     i128_t          sts_ofs;
@@ -339,6 +350,7 @@ module tb_exch;
 
     function void restart();
       hs_valid       = 0;
+      hs_old         = 0;
       ls_valid       = 0;
       ms_valid       = 0;
       mpd_ok         = 0;
@@ -396,7 +408,10 @@ module tb_exch;
         s = samples[i];
         samples.delete(i);
         i--;
-        if (s.delay) begin
+        if (s.shift) begin
+          mpd_f = mpd_f + s.value;
+          post(c + 2, EV_SHIFT, mpd_f);
+        end else if (s.delay) begin
           d = s.value - mpd_f;
           if (dly_seed) begin
             mpd_f     = s.value;
@@ -419,7 +434,8 @@ module tb_exch;
             post(c + 2, EV_MPDF, mpd_f);
           end
         end else if (mpd_ok) begin
-          o = wrap64(s.value - mpd_f - s.asym);
+          // ASYM is read seven cycles after the record
+          o = wrap64(s.value - mpd_f - asym_seen[(s.decide-7)%16]);
           q = o - pred;
           if (ofs_seed || !outlier(q, v.ofs_gate)) begin
             ofs_seed  = 0;
@@ -451,8 +467,8 @@ module tb_exch;
       ms       = x;
       s.decide = c + 14;
       s.delay  = 0;
+      s.shift  = 0;
       s.value  = x;
-      s.asym   = v.asym;
       samples.push_back(s);
     endfunction
 
@@ -493,6 +509,7 @@ module tb_exch;
           ls_valid = 1;
           ls_seq   = seq;
           hs_valid = two_step;
+          hs_old   = 0;
           hs_seq   = seq;
           hs_t2    = rx[`MTO_RXR_TS];
           hs_corr  = corr;
@@ -505,16 +522,20 @@ module tb_exch;
         end else if (is_fup) begin
           if (hs_valid && (hs_seq == seq)) begin
             hs_valid = 0;
-            pair_diff(opd_ts(hs_t2), opd_wire(rx[`MTO_PR_BODY_TS]), hs_corr + corr, hs_p2, is_big,
-                      x, b_sec, b_ns);
-            sync_done(c, v, is_big, x, b_sec, b_ns);
+            if (!hs_old) begin
+              pair_diff(opd_ts(hs_t2), opd_wire(rx[`MTO_PR_BODY_TS]), hs_corr + corr, hs_p2, is_big,
+                        x, b_sec, b_ns);
+              sync_done(c, v, is_big, x, b_sec, b_ns);
+            end
           end else begin
             post(c + 3, EV_STALE_FUP);
           end
         end else begin
           hit = -1;
           for (int i = 0; i < ENTRIES; i++) if (dreq[i].valid && (dreq[i].seq == seq)) hit = i;
-          if (hit >= 0) begin
+          if ((hit >= 0) && dreq[hit].old) begin
+            dreq[hit].valid = 0;
+          end else if (hit >= 0) begin
             dreq[hit].valid = 0;
             pair_diff(opd_wire(rx[`MTO_PR_BODY_TS]), opd_ts(dreq[hit].t3), corr, -dreq[hit].p3,
                       is_big, x, b_sec, b_ns);
@@ -522,8 +543,8 @@ module tb_exch;
               sample_t s;
               s.decide = c + 12;
               s.delay  = 1;
+              s.shift  = 0;
               s.value  = (ms + x) >>> 1;
-              s.asym   = 0;
               samples.push_back(s);
             end
           end else begin
@@ -564,7 +585,23 @@ module tb_exch;
         dreq[slot].p3    = sext_pstep(tx[`MTO_TXR_PSTEP]);
         dreq[slot].age   = 0;
         dreq[slot].stamp = stamp;
+        dreq[slot].old   = 0;
       end
+    endfunction
+
+    // Retire the pairing state and schedule the shift of mpd_f
+    //
+    // The shift takes the filter slot of a delay pair completed one cycle after the change.
+    function void generation(input int c, input view_t v);
+      sample_t s;
+      hs_old   = 1;
+      ms_valid = 0;
+      for (int i = 0; i < ENTRIES; i++) dreq[i].old = 1;
+      s.decide = c + 13;
+      s.delay  = 0;
+      s.shift  = 1;
+      s.value  = (-(v.rx_lat_step + v.tx_lat_step)) >>> 1;
+      samples.push_back(s);
     endfunction
 
     // Step by one cycle, returns -1 on a mismatch, 1 for a matching active cycle
@@ -609,6 +646,7 @@ module tb_exch;
             end
           end
           EV_MPDF:        mpd_f_shown = events[i].value;
+          EV_SHIFT:       mpd_f_shown = events[i].value;
           default:        ;
         endcase
         events.delete(i);
@@ -662,13 +700,29 @@ module tb_exch;
         obs_ofs_cycle.push_back(c);
       end
 
-      // Restart drops everything in flight
+      // Restart drops everything in flight except the shift of an earlier generation change
+      //
+      // A dropped filter update never reaches mpd_f, so mpd_f goes back to the value shown.
       if (v.change) begin
-        events.delete();
-        samples.delete();
+        for (int i = 0; i < events.size(); i++) begin
+          if (events[i].kind == EV_MPDF) mpd_f = mpd_f_shown;
+          if (events[i].kind != EV_SHIFT) begin
+            events.delete(i);
+            i--;
+          end
+        end
+        for (int i = 0; i < samples.size(); i++) begin
+          if (!samples[i].shift) begin
+            samples.delete(i);
+            i--;
+          end
+        end
         restart();
+      end else if (v.step) begin
+        generation(c, v);
       end
 
+      asym_seen[c%16] = v.asym;
       decide(c, v);
 
       if (v.reseed) begin
@@ -684,35 +738,51 @@ module tb_exch;
     endfunction
   endclass
 
-  chan_model       ref_model = new("reference", 1);
-  chan_model       cand_model = new("candidate", 0);
+  chan_model            ref_model = new("reference", 1);
+  chan_model            cand_model = new("candidate", 0);
 
-  logic      [7:0] prev_gen;
-  logic      [2:0] prev_ref;
-  logic      [2:0] prev_cand_port;
-  logic            prev_cand_en;
+  logic      [     7:0] prev_gen;
+  logic      [     2:0] prev_ref;
+  logic      [     2:0] prev_cand_port;
+  logic                 prev_cand_en;
+  logic      [     7:0] prev_domain;
+  logic      [    79:0] prev_master_id;
+  logic      [    79:0] prev_cand_master_id;
+  logic      [    63:0] prev_own_clock;
+  logic      [32*P-1:0] prev_rx_lat;
+  logic      [32*P-1:0] prev_tx_lat;
+
+  // Latency change of one port against the previous cycle
+  function automatic i128_t lat_step(input logic [32*P-1:0] now, input logic [32*P-1:0] earlier,
+                                     input int port);
+    if (port >= P) return 0;
+    return i128_t'({96'd0, now[32*port+:32]}) - i128_t'({96'd0, earlier[32*port+:32]});
+  endfunction
 
   function automatic view_t make_view(input int port, input logic [79:0] master_id);
     view_t v;
-    v.active     = 1;
-    v.change     = 0;
-    v.port       = port;
-    v.master_id  = master_id;
-    v.domain     = cfg_domain;
-    v.gen        = cfg_gen;
-    v.own_clock  = cfg_own_clock_id;
-    v.asym       = (port < P) ? i128_t'($signed(cfg_asym[32*port+:32])) : 0;
-    v.dly_gate   = cfg_dly_gate;
-    v.ofs_gate   = cfg_ofs_gate;
-    v.reseed_cnt = cfg_reseed_cnt;
-    v.dly_filt   = cfg_dly_filt;
-    v.timeout    = cfg_exch_timeout;
-    v.reseed     = 0;
-    v.epoch      = epoch;
-    v.rx_valid   = (port < P) ? s_rx_valid[port] : 0;
-    v.rx         = (port < P) ? s_rx_rec[RXR_W*port+:RXR_W] : '0;
-    v.tx_valid   = (port < P) ? s_tx_valid[port] : 0;
-    v.tx         = (port < P) ? s_tx_rec[TXR_W*port+:TXR_W] : '0;
+    v.active      = 1;
+    v.change      = 0;
+    v.step        = 0;
+    v.rx_lat_step = lat_step(cfg_rx_lat, prev_rx_lat, port);
+    v.tx_lat_step = lat_step(cfg_tx_lat, prev_tx_lat, port);
+    v.port        = port;
+    v.master_id   = master_id;
+    v.domain      = cfg_domain;
+    v.gen         = cfg_gen;
+    v.own_clock   = cfg_own_clock_id;
+    v.asym        = (port < P) ? i128_t'($signed(cfg_asym[32*port+:32])) : 0;
+    v.dly_gate    = cfg_dly_gate;
+    v.ofs_gate    = cfg_ofs_gate;
+    v.reseed_cnt  = cfg_reseed_cnt;
+    v.dly_filt    = cfg_dly_filt;
+    v.timeout     = cfg_exch_timeout;
+    v.reseed      = 0;
+    v.epoch       = epoch;
+    v.rx_valid    = (port < P) ? s_rx_valid[port] : 0;
+    v.rx          = (port < P) ? s_rx_rec[RXR_W*port+:RXR_W] : '0;
+    v.tx_valid    = (port < P) ? s_tx_valid[port] : 0;
+    v.tx          = (port < P) ? s_tx_rec[TXR_W*port+:TXR_W] : '0;
     return v;
   endfunction
 
@@ -728,34 +798,45 @@ module tb_exch;
     view_t  v;
     shown_t o;
     bit     gen_change;
+    bit     shared_change;
     if (rst) begin
       ref_model.reset();
       cand_model.reset();
-      prev_gen       <= 0;
-      prev_ref       <= 0;
-      prev_cand_port <= 0;
-      prev_cand_en   <= 0;
+      prev_gen            <= 0;
+      prev_ref            <= 0;
+      prev_cand_port      <= 0;
+      prev_cand_en        <= 0;
+      prev_domain         <= 0;
+      prev_master_id      <= 0;
+      prev_cand_master_id <= 0;
+      prev_own_clock      <= 0;
+      prev_rx_lat         <= cfg_rx_lat;
+      prev_tx_lat         <= cfg_tx_lat;
     end else begin
-      gen_change  = (cfg_gen != prev_gen);
+      gen_change = (cfg_gen != prev_gen);
+      shared_change = (cfg_domain != prev_domain) || (cfg_own_clock_id != prev_own_clock);
 
-      v           = make_view(int'(cfg_ref_port), cfg_master_id);
-      v.change    = gen_change || (cfg_ref_port != prev_ref);
-      v.reseed    = reseed;
-      o.cnt_inc   = cnt_inc;
+      v = make_view(int'(cfg_ref_port), cfg_master_id);
+      v.change = shared_change || (cfg_ref_port != prev_ref) || (cfg_master_id != prev_master_id);
+      v.step = gen_change && !v.change;
+      v.reseed = reseed;
+      o.cnt_inc = cnt_inc;
       o.ofs_valid = ofs_valid;
-      o.ofs       = ofs;
-      o.sts_ofs   = sts_ofs;
-      o.sts_mpd   = sts_mpd;
-      o.big       = sts_ofs_big;
-      o.big_sec   = sts_big_sec;
-      o.big_ns    = sts_big_ns;
+      o.ofs = ofs;
+      o.sts_ofs = sts_ofs;
+      o.sts_mpd = sts_mpd;
+      o.big = sts_ofs_big;
+      o.big_sec = sts_big_sec;
+      o.big_ns = sts_big_ns;
       o.sts_valid = sts_ref_valid;
       tally(ref_model.step(cycle, v, o));
 
       v = make_view(int'(cfg_cand_port), cfg_cand_master_id);
       v.active = cfg_cand_en;
-      v.change = gen_change || (cfg_cand_port != prev_cand_port) || (cfg_cand_en != prev_cand_en) ||
+      v.change = shared_change || (cfg_cand_port != prev_cand_port) ||
+                 (cfg_cand_en != prev_cand_en) || (cfg_cand_master_id != prev_cand_master_id) ||
                  !cfg_cand_en;
+      v.step = gen_change && !v.change;
       o.cnt_inc = cand_cnt_inc;
       o.ofs_valid = cand_ofs_valid;
       o.ofs = sts_cand_ofs;
@@ -767,10 +848,16 @@ module tb_exch;
       o.sts_valid = sts_cand_valid;
       tally(cand_model.step(cycle, v, o));
 
-      prev_gen       <= cfg_gen;
-      prev_ref       <= cfg_ref_port;
-      prev_cand_port <= cfg_cand_port;
-      prev_cand_en   <= cfg_cand_en;
+      prev_gen            <= cfg_gen;
+      prev_ref            <= cfg_ref_port;
+      prev_cand_port      <= cfg_cand_port;
+      prev_cand_en        <= cfg_cand_en;
+      prev_domain         <= cfg_domain;
+      prev_master_id      <= cfg_master_id;
+      prev_cand_master_id <= cfg_cand_master_id;
+      prev_own_clock      <= cfg_own_clock_id;
+      prev_rx_lat         <= cfg_rx_lat;
+      prev_tx_lat         <= cfg_tx_lat;
     end
   end
 
@@ -882,9 +969,50 @@ module tb_exch;
   endtask
 
   // Commit the active bank with a new generation, as the registers do
+  //
+  // Records of the new generation arrive no sooner than five cycles later.
+  //
+  // Commits are applied at epochs, so generation changes are far apart.
+  int last_commit = -100;
+
+  task automatic commit_slot();
+    while (cycle - last_commit < 14) wait_cycles(1);
+  endtask
+
   task automatic commit();
-    cfg_gen = cfg_gen + 8'd1;
+    commit_slot();
+    cfg_gen     = cfg_gen + 8'd1;
+    last_commit = cycle;
+    wait_cycles(5);
+  endtask
+
+  // Commit new latencies of one port
+  task automatic commit_lat(input int port, input i128_t rx_step, input i128_t tx_step);
+    commit_slot();
+    cfg_rx_lat[32*port+:32] = 32'(i128_t'({96'd0, cfg_rx_lat[32*port+:32]}) + rx_step);
+    cfg_tx_lat[32*port+:32] = 32'(i128_t'({96'd0, cfg_tx_lat[32*port+:32]}) + tx_step);
+    commit();
+  endtask
+
+  // Commit with a restart of both channels by a change of the domain and back
+  task automatic commit_fresh();
+    commit_slot();
+    cfg_gen     = cfg_gen + 8'd1;
+    cfg_domain  = cfg_domain + 8'd1;
+    last_commit = cycle;
     wait_cycles(1);
+    cfg_domain = cfg_domain - 8'd1;
+    wait_cycles(1);
+    drain();
+  endtask
+
+  // Restart both channels by a change of the domain and back
+  task automatic restart_channels();
+    cfg_domain = cfg_domain + 8'd1;
+    wait_cycles(1);
+    cfg_domain = cfg_domain - 8'd1;
+    wait_cycles(1);
+    drain();
   endtask
 
   function automatic int ref_port();
@@ -1205,7 +1333,7 @@ module tb_exch;
     start_case("correctionFields and asymmetry after a commit");
     cfg_asym[32*1+:32] = -32'sd213000;
     cfg_asym[32*2+:32] = 32'sd999999;
-    commit();
+    commit_fresh();
     // Offsets wait for a new delay seed
     sync_pair(q_of(106, 0), 500 * NS, 2000 * NS, 1, 64'(1000), 64'(3 * 65536));
     delay_pair(q_of(106, 100000, 7), 500 * NS, 2000 * NS, -64'(1234567));
@@ -1317,7 +1445,7 @@ module tb_exch;
   task automatic case_filter_recursion();
     start_case("delay filter recursion");
     cfg_dly_filt = 4'd3;
-    commit();
+    commit_fresh();
     // Seed 1000 ns, then 1100 ns moves mpd_f by rsh(100 ns, 3)
     sync_pair(q_of(400, 0), 0, 1000 * NS, 0);
     delay_pair(q_of(400, 100000), 0, 1000 * NS);
@@ -1330,14 +1458,14 @@ module tb_exch;
     delay_pair(q_of(400, 300000, 3), 0, 1000 * NS);
     delay_pair(q_of(400, 400000, 4), 0, 1000 * NS);
     cfg_dly_filt = 4'd0;
-    commit();
+    commit_fresh();
     sync_pair(q_of(400, 500000), 0, 900 * NS, 0);
     delay_pair(q_of(400, 600000), 0, 900 * NS);
     delay_pair(q_of(400, 700000), 0, 800 * NS);
     drain();
     check(sts_mpd == 32'((1700 * 65536) / 2 - 0), $sformatf("k = 0 takes the sample %0d", sts_mpd));
     cfg_dly_filt = 4'd8;
-    commit();
+    commit_fresh();
     sync_pair(q_of(400, 800000), 0, 900 * NS, 0);
     delay_pair(q_of(400, 900000), 0, 900 * NS);
     for (int i = 0; i < 6; i++) delay_pair(q_of(401, 100000 * i), 0, (900 + 50 * i) * NS);
@@ -1352,7 +1480,7 @@ module tb_exch;
     cfg_ofs_gate = 32'(50 * 65536);
     cfg_reseed_cnt = 8'd3;
     cfg_asym[32*1+:32] = 0;
-    commit();
+    commit_fresh();
     sync_pair(q_of(500, 0), 10 * NS, 1000 * NS);
     delay_pair(q_of(500, 100000), 10 * NS, 1000 * NS);
     // Seed offset, then one within the gate
@@ -1392,7 +1520,7 @@ module tb_exch;
     expect_counts("delay gate and reseed", 0, 0, 0, 0, 3, 0, 1, 2);
     cfg_dly_gate = 0;
     cfg_ofs_gate = 0;
-    commit();
+    commit_fresh();
   endtask
 
   task automatic case_other_ports();
@@ -1414,6 +1542,7 @@ module tb_exch;
 
   task automatic case_same_cycle();
     start_case("RX and TX in the same cycle");
+    restart_channels();
     sync_pair(q_of(700, 0), 0, 1000 * NS, 0);
     seq_dreq = seq_dreq + 16'd1;
     put_tx(ref_port(), rec_tx(seq_dreq, ts94(q_of(700, 100000))));
@@ -1439,18 +1568,19 @@ module tb_exch;
 
   task automatic case_generation();
     start_case("generation and reference changes");
+    restart_channels();
     // Sync pair in flight when the generation changes
     sync_pair(q_of(800, 0), 0, 1000 * NS, 0, 0, 0, 5);
     commit();
     drain();
-    // Held Sync is gone, so its Follow_Up is stale
+    // Held Sync is retired, so its Follow_Up is neither paired nor stale
     seq_sync = seq_sync + 16'd1;
     put_rx(ref_port(), rec_rx(`MTO_MSG_SYNC, seq_sync, 80'd0, ts94(q_of(800, 100000)), 0, 1));
     wait_cycles(6);
     commit();
     put_rx(ref_port(), rec_rx(`MTO_MSG_FOLLOW_UP, seq_sync, wts(q_of(800, 99000)), 94'd0, 0));
     wait_cycles(6);
-    // No gap for the first Sync after a change
+    // The last sequenceId is kept, so a skip counts a gap
     seq_sync = seq_sync + 16'd9;
     sync_pair(q_of(800, 200000), 0, 1000 * NS, 0);
     delay_pair(q_of(800, 300000), 0, 1000 * NS);
@@ -1470,7 +1600,7 @@ module tb_exch;
     drain();
     cfg_ref_port = 3'd1;
     commit();
-    expect_counts("changes", 0, 1, 0, 0, 0, 0, 0, 2);
+    expect_counts("changes", 0, 0, 0, 1, 0, 0, 0, 2);
   endtask
 
   // Move the generation change across every stage a Sync pair can be in
@@ -1515,7 +1645,7 @@ module tb_exch;
     cfg_dly_gate = 0;
     cfg_ofs_gate = 0;
     cfg_asym[32*port_of(ch)+:32] = 0;
-    commit();
+    commit_fresh();
     sync_pair(q_of(1100, 0), 0, MS_TABLE, 0, 0, 0, 6, ch);
   endtask
 
@@ -1714,7 +1844,7 @@ module tb_exch;
     mark();
     // EXCH_TIMEOUT = 0 keeps entries
     cfg_exch_timeout = 16'd0;
-    commit();
+    commit_fresh();
     sync_pair(q_of(1100, 500000), 0, MS_TABLE, 0, 0, 0, 6);
     send_req(b + 16'd14, req_t3(14), 0);
     pulse_epochs(12);
@@ -1723,15 +1853,15 @@ module tb_exch;
     mark();
     // A restart clears the table without counting
     cfg_exch_timeout = 16'd2;
-    commit();
+    commit_fresh();
     send_req(b + 16'd15, req_t3(15), 0);
     send_req(b + 16'd16, req_t3(16), 0);
-    commit();
+    commit_fresh();
     pulse_epochs(4);
     answer(b, 15, 1, "entry from before a restart");
     expect_counts("restart", 0, 0, 1, 0, 0, 0, 0, 0, 0, 0);
     cfg_exch_timeout = 16'd0;
-    commit();
+    commit_fresh();
     seq_dreq = b + 16'd17;
   endtask
 
@@ -1747,7 +1877,7 @@ module tb_exch;
     cfg_dly_gate = 0;
     cfg_ofs_gate = 0;
     cfg_asym[32*ref_port()+:32] = 0;
-    commit();
+    commit_fresh();
     // TOD behind by the carried step gives the offset without it
     sync_pair(q_of(1200, 0), 250 * NS + 32768, 1234 * NS, 1, 0, 0, 10, 0,
               -(i128_t'(7) <<< 40) - 12345);
@@ -1850,6 +1980,7 @@ module tb_exch;
     logic [RXR_W-1:0] r;
     start_case("candidate channel pairs its own port");
     cand_setup(2);
+    restart_channels();
     both_syncs(q_of(1300, 0), 40 * NS, -70 * NS, 2000 * NS);
     both_delays(q_of(1300, 100000), 40 * NS, -70 * NS, 2000 * NS);
     both_syncs(q_of(1300, 200000), 40 * NS, -70 * NS, 2000 * NS);
@@ -1907,7 +2038,7 @@ module tb_exch;
     // Candidate on the reference port pairs the same records under its own master identity
     cfg_cand_port = cfg_ref_port;
     cfg_cand_master_id = cfg_master_id;
-    commit();
+    commit_fresh();
     sync_pair(q_of(1302, 0), 15 * NS, 2000 * NS, 0);
     delay_pair(q_of(1302, 100000), 15 * NS, 2000 * NS);
     sync_pair(q_of(1302, 200000), 15 * NS, 2000 * NS, 1);
@@ -1919,7 +2050,7 @@ module tb_exch;
     cfg_cand_en = 1'b0;
     cfg_cand_port = 3'd2;
     cfg_cand_master_id = {CAND_CLOCK, CAND_PORT};
-    commit();
+    commit_fresh();
   endtask
 
   task automatic cand_seed(input i128_t t, input i128_t offset);
@@ -1932,7 +2063,7 @@ module tb_exch;
     logic [63:0] ofs_before;
     logic [31:0] mpd_before;
     logic [RXR_W-1:0] r;
-    start_case("candidate restart on enable, port and generation");
+    start_case("candidate restart on enable, port and domain");
     cand_setup(2);
     sync_pair(q_of(1400, 0), 30 * NS, 2000 * NS, 0);
     delay_pair(q_of(1400, 100000), 30 * NS, 2000 * NS);
@@ -2021,16 +2152,28 @@ module tb_exch;
     drain();
     expect_counts("restart by port", 0, 0, 0, 0, 0, 0, 0, 2, 0, 0, 1);
     mark();
-    // Generation change restarts both, status values hold
+    // Generation change keeps both running
     ofs_before = sts_cand_ofs;
     mpd_before = sts_cand_mpd;
-    cfg_gen = cfg_gen + 8'd1;
+    commit_slot();
+    cfg_gen     = cfg_gen + 8'd1;
+    last_commit = cycle;
+    m           = cycle;
+    wait_cycles(20);
+    check(first_from(cand_model.valid_fall, m) < 0 && first_from(ref_model.valid_fall, m) < 0,
+          "both valid flags hold at a generation change");
+    check(sts_cand_ofs == ofs_before && sts_cand_mpd == mpd_before,
+          "candidate status holds across a generation change");
+    // Domain change restarts both, status values hold
+    cfg_domain = cfg_domain + 8'd1;
     m = cycle;
     wait_cycles(2);
     check(first_from(cand_model.valid_fall, m) == m + 1 && first_from(ref_model.valid_fall, m
-          ) == m + 1, "both valid flags fall at a generation change + 1");
+          ) == m + 1, "both valid flags fall at a domain change + 1");
     check(sts_cand_ofs == ofs_before && sts_cand_mpd == mpd_before,
           "candidate status holds across a restart");
+    cfg_domain = cfg_domain - 8'd1;
+    drain();
     // Reference valid rises with its first offset after the restart
     sync_pair(q_of(1405, 0), 30 * NS, 2000 * NS, 0);
     delay_pair(q_of(1405, 100000), 30 * NS, 2000 * NS);
@@ -2041,6 +2184,275 @@ module tb_exch;
     cfg_cand_en   = 1'b0;
     cfg_cand_port = 3'd2;
     commit();
+  endtask
+
+  // Generation changes without a restart
+
+  // First cycle at or after from in which sts_mpd (or sts_cand_mpd) shows want
+  task automatic wait_mpd(input int ch, input logic [31:0] want, input int limit, output int seen);
+    seen = -1;
+    for (int i = 0; i < limit; i++) begin
+      if (((ch == 0) ? sts_mpd : sts_cand_mpd) == want) begin
+        seen = cycle;
+        break;
+      end
+      wait_cycles(1);
+    end
+  endtask
+
+  task automatic seed_ref(input i128_t t, input i128_t offset, input i128_t delay);
+    sync_pair(t, offset, delay, 0);
+    delay_pair(t + 100000 * NS, offset, delay);
+    sync_pair(t + 200000 * NS, offset, delay, 0);
+    drain();
+  endtask
+
+  task automatic case_gen_running();
+    logic [31:0] mpd_before;
+    logic [15:0] seq;
+    int n;
+    start_case("gain commit keeps the reference channel running");
+    restart_channels();
+    cfg_dly_filt = 4'd0;
+    cfg_dly_gate = 32'(100 * NS);
+    cfg_ofs_gate = 32'(50 * NS);
+    cfg_reseed_cnt = 8'd4;
+    cfg_asym[32*ref_port()+:32] = 0;
+    commit();
+    seed_ref(q_of(1500, 0), 40 * NS, 1000 * NS);
+    check(last_ofs() == 40 * NS, $sformatf("seed offset %0d", last_ofs()));
+    check(sts_mpd == 32'(1000 * NS), $sformatf("seed mpd_f %0d", sts_mpd));
+    mpd_before = sts_mpd;
+    mark();
+    // A Sync pair completed two cycles before the change still gives its offset
+    sync_pair(q_of(1500, 300000), 45 * NS, 1000 * NS, 0, 0, 0, 2);
+    commit();
+    drain();
+    expect_counts("pair in flight", 0, 0, 0, 0, 0, 0, 0, 1);
+    check(last_ofs() == 45 * NS, $sformatf("offset in flight %0d", last_ofs()));
+    mark();
+    // Follow_Up after the change releases the held Sync without a pair or a count
+    seq = next_sync_seq(0);
+    put_rx(ref_port(), rec_rx(`MTO_MSG_SYNC, seq, 80'd0, ts94(q_of(1500, 400000) + 1045 * NS), 0, 1
+           ));
+    wait_cycles(4);
+    commit();
+    put_rx(ref_port(), rec_rx(`MTO_MSG_FOLLOW_UP, seq, wts(q_of(1500, 400000)), 94'd0, 0));
+    wait_cycles(6);
+    // Nothing is held any more, so a repeat is stale
+    put_rx(ref_port(), rec_rx(`MTO_MSG_FOLLOW_UP, seq, wts(q_of(1500, 400000)), 94'd0, 0));
+    wait_cycles(6);
+    // Delay_Resp after the change releases its entry the same way
+    seq = next_dreq_seq(0);
+    put_tx(ref_port(), rec_tx(seq, ts94(q_of(1500, 500000))));
+    wait_cycles(4);
+    commit();
+    put_rx(ref_port(), rec_rx(
+           `MTO_MSG_DELAY_RESP, seq, wts(q_of(1500, 500000) + 1300 * NS), 94'd0, 0));
+    wait_cycles(6);
+    put_rx(ref_port(), rec_rx(
+           `MTO_MSG_DELAY_RESP, seq, wts(q_of(1500, 500000) + 1300 * NS), 94'd0, 0));
+    drain();
+    expect_counts("retired pairs", 0, 1, 1, 0, 0, 0, 0, 0);
+    check(sts_mpd == mpd_before, "a retired entry gives no delay sample");
+    check(sts_ref_valid, "sts_ref_valid holds across gain commits");
+    mark();
+    // The next complete pair passes the kept offset gate at once
+    n = cycle;
+    sync_pair(q_of(1500, 600000), 70 * NS, 1000 * NS, 0, 0, 0, 20);
+    check(
+        first_from(ref_model.obs_ofs_cycle, n) == n + 15, $sformatf(
+        "first offset after the commits at record + %0d", first_from(ref_model.obs_ofs_cycle, n) - n
+        ));
+    check(last_ofs() == 70 * NS, $sformatf("offset after the commits %0d", last_ofs()));
+    // A jump beyond the gate is rejected, so the gate did not re-seed
+    sync_pair(q_of(1500, 700000), 200 * NS, 1000 * NS, 0);
+    drain();
+    expect_counts("offsets resume", 0, 0, 0, 0, 0, 1, 0, 1);
+    mark();
+    // The last sequenceId survives the change
+    seq_sync = seq_sync + 16'd1;
+    commit();
+    sync_pair(q_of(1500, 800000), 70 * NS, 1000 * NS, 0);
+    // The latest ms is cleared, so a delay pair needs a new Sync pair
+    commit();
+    delay_pair(q_of(1500, 900000), 70 * NS, 1300 * NS);
+    drain();
+    check(sts_mpd == mpd_before, "no delay sample without an ms of the new generation");
+    // The kept delay gate rejects a jump of 150 ns instead of seeding
+    sync_pair(q_of(1501, 0), 70 * NS, 1300 * NS, 0);
+    delay_pair(q_of(1501, 100000), 70 * NS, 1300 * NS);
+    drain();
+    check(sts_mpd == mpd_before, "delay gate kept its seed across the change");
+    expect_counts("sequence and ms", 0, 0, 0, 1, 1, 1, 0, 1);
+    cfg_dly_gate = 0;
+    cfg_ofs_gate = 0;
+    commit();
+  endtask
+
+  // mpd_f + floor(-(drx + dtx) / 2) for one latency commit
+  function automatic i128_t shifted(input i128_t mpd, input i128_t rx_step, input i128_t tx_step);
+    return mpd + ((-(rx_step + tx_step)) >>> 1);
+  endfunction
+
+  task automatic case_gen_shift();
+    i128_t mpd, want, rx_step, tx_step;
+    i128_t rx_val[7], tx_val[7];
+    int n, m, seen, delay_lag;
+    start_case("latency commit shifts mpd_f");
+    restart_channels();
+    cfg_dly_filt = 4'd0;
+    cfg_rx_lat   = '0;
+    cfg_tx_lat   = '0;
+    commit();
+    sync_pair(q_of(1600, 0), 0, 1234 * NS, 0);
+    n = cycle;
+    delay_pair(q_of(1600, 100000), 0, 1234 * NS, 0, 12);
+    wait_mpd(0, 32'(1234 * NS), 40, seen);
+    delay_lag = seen - (n + 12);
+    check(seen > 0, "seed reached sts_mpd");
+    $display("tb_exch:   delay sample reaches sts_mpd at record + %0d", delay_lag);
+    mpd = 1234 * NS;
+    // Odd and even sums of both signs, and the widest steps the registers allow
+    rx_val = '{3, 0, 0, 1000, 0, 32'h0FFF_FFFF, 0};
+    tx_val = '{4, 5, 0, 70001, 70000, 32'h0FFF_FFFF, 0};
+    for (int i = 0; i < 7; i++) begin
+      rx_step                       = rx_val[i] - i128_t'({96'd0, cfg_rx_lat[32*ref_port()+:32]});
+      tx_step                       = tx_val[i] - i128_t'({96'd0, cfg_tx_lat[32*ref_port()+:32]});
+      want                          = shifted(mpd, rx_step, tx_step);
+      m                             = cycle;
+      cfg_rx_lat[32*ref_port()+:32] = 32'(rx_val[i]);
+      cfg_tx_lat[32*ref_port()+:32] = 32'(tx_val[i]);
+      cfg_gen                       = cfg_gen + 8'd1;
+      last_commit                   = cycle;
+      wait_mpd(0, 32'(sat_mpd(want)), 40, seen);
+      check(seen > 0 && sts_mpd == 32'(sat_mpd(want)), $sformatf(
+            "shift %0d: drx %0d dtx %0d gives sts_mpd %0d, expected %0d",
+            i,
+            rx_step,
+            tx_step,
+            sts_mpd,
+            want
+            ));
+      // The shift takes the filter slot of a delay pair completed one cycle later
+      check(seen - m == delay_lag + 1, $sformatf(
+            "shift %0d reached sts_mpd at change + %0d, a delay sample at + %0d",
+            i,
+            seen - m,
+            delay_lag
+            ));
+      mpd = want;
+      drain();
+    end
+    // Latencies of another port do not move the channel
+    commit_lat(0, 5000, 7000);
+    drain();
+    check(sts_mpd == 32'(mpd), $sformatf("other port moved mpd_f to %0d", sts_mpd));
+    // Several changes in a row add up
+    commit_lat(ref_port(), 11, 0);
+    commit_lat(ref_port(), 0, 4);
+    commit_lat(ref_port(), -9, 2);
+    mpd = shifted(shifted(shifted(mpd, 11, 0), 0, 4), -9, 2);
+    drain();
+    check(sts_mpd == 32'(mpd), $sformatf("three changes give %0d, expected %0d", sts_mpd, mpd));
+    // The next delay sample is filtered against the shifted value
+    sync_pair(q_of(1601, 0), 0, 1234 * NS, 0);
+    delay_pair(q_of(1601, 100000), 0, 1234 * NS);
+    drain();
+    check(sts_mpd == 32'(1234 * NS), $sformatf("unfiltered sample gives %0d", sts_mpd));
+    // Leave the latencies at zero
+    cfg_rx_lat = '0;
+    cfg_tx_lat = '0;
+    commit();
+    drain();
+  endtask
+
+  task automatic case_gen_identity();
+    logic [31:0] mpd_before;
+    logic [15:0] seq;
+    int m;
+    start_case("identity change restarts the channel");
+    for (int which = 0; which < 3; which++) begin
+      restart_channels();
+      seed_ref(q_of(1700 + which, 0), 10 * NS, 1000 * NS);
+      mpd_before = sts_mpd;
+      mark();
+      seq = next_sync_seq(0);
+      put_rx(ref_port(), rec_rx(
+             `MTO_MSG_SYNC, seq, 80'd0, ts94(q_of(1700 + which, 300000) + 1010 * NS), 0, 1));
+      wait_cycles(4);
+      case (which)
+        0: cfg_master_id = {MASTER_CLOCK ^ 64'h1, MASTER_PORT};
+        1: cfg_own_clock_id = OWN_CLOCK ^ 64'h100;
+        default: cfg_domain = cfg_domain + 8'd1;
+      endcase
+      cfg_rx_lat[32*ref_port()+:32] = 32'd4000;
+      m = cycle;
+      commit();
+      check(first_from(ref_model.valid_fall, m) == m + 1, $sformatf(
+            "identity %0d: sts_ref_valid falls at change + %0d",
+            which,
+            first_from(
+                ref_model.valid_fall, m
+            ) - m
+            ));
+      put_rx(ref_port(), rec_rx(`MTO_MSG_FOLLOW_UP, seq, wts(q_of(1700 + which, 300000)), 94'd0, 0
+             ));
+      drain();
+      expect_counts($sformatf("identity %0d", which), 0, 1, 0, 0, 0, 0, 0, 0);
+      check(sts_mpd == mpd_before, $sformatf("identity %0d: no shift at a restart", which));
+      cfg_master_id    = {MASTER_CLOCK, MASTER_PORT};
+      cfg_own_clock_id = OWN_CLOCK;
+      cfg_domain       = 8'd24;
+      cfg_rx_lat       = '0;
+      commit();
+    end
+  endtask
+
+  task automatic case_gen_cand();
+    logic [31:0] ref_mpd, cand_mpd;
+    logic [15:0] seq;
+    start_case("candidate follows generation changes on its own port");
+    cand_setup(2);
+    seed_ref(q_of(1800, 0), 30 * NS, 2000 * NS);
+    cand_seed(q_of(1800, 300000), 60 * NS);
+    sync_pair(q_of(1800, 500000), 60 * NS, 2000 * NS, 0, 0, 0, 8, 1);
+    drain();
+    check(sts_cand_valid && sts_ref_valid, "both channels valid");
+    ref_mpd  = sts_mpd;
+    cand_mpd = sts_cand_mpd;
+    mark();
+    // Each channel shifts by the latencies of its own port
+    cfg_rx_lat[32*ref_port()+:32] = 32'd10;
+    cfg_tx_lat[32*ref_port()+:32] = 32'd0;
+    cfg_rx_lat[32*port_of(1)+:32] = 32'd0;
+    cfg_tx_lat[32*port_of(1)+:32] = 32'd15;
+    commit();
+    drain();
+    check(sts_mpd == 32'(shifted(ref_mpd, 10, 0)), $sformatf("reference mpd_f %0d", sts_mpd));
+    check(sts_cand_mpd == 32'(shifted(cand_mpd, 0, 15)), $sformatf(
+          "candidate mpd_f %0d", sts_cand_mpd));
+    check(sts_cand_valid && sts_ref_valid, "both channels stay valid");
+    cand_mpd = sts_cand_mpd;
+    // A gain commit between the candidate's Sync and Follow_Up
+    seq = next_sync_seq(1);
+    put_rx(port_of(1), rec_rx(
+           `MTO_MSG_SYNC, seq, 80'd0, ts94(q_of(1801, 0) + 2060 * NS), 0, 1, '0, 1));
+    wait_cycles(4);
+    commit();
+    put_rx(port_of(1), rec_rx(`MTO_MSG_FOLLOW_UP, seq, wts(q_of(1801, 0)), 94'd0, 0, 0, '0, 1));
+    drain();
+    expect_counts("candidate retired Sync", 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 1);
+    // The next candidate pair gives an offset without a new delay seed
+    sync_pair(q_of(1801, 100000), 60 * NS, 2000 * NS, 0, 0, 0, 8, 1);
+    drain();
+    check(new_offsets(1) == 1 && last_ofs(1) == 60 * NS + 8 - CAND_ASYM, $sformatf(
+          "candidate offset %0d after the change", last_ofs(1)));
+    cfg_rx_lat  = '0;
+    cfg_tx_lat  = '0;
+    cfg_cand_en = 1'b0;
+    commit();
+    drain();
   endtask
 
   // Counter timing of the table against its record
@@ -2200,6 +2612,10 @@ module tb_exch;
         sync_pair(t, (i128_t'($urandom_range(0, 18)) - 9) * Q_PER_SEC + i128_t'($urandom_range(
                   0, 999999999)) * NS, delay[ch], $urandom_range(0, 1), 0, 0, 6, ch);
       end else if (pick < 82) begin
+        // Keep EXCH_TIMEOUT steady for the two cycles after an epoch
+        epoch = 1'b0;
+        wait_cycles(2);
+        commit_slot();
         cfg_dly_filt = 4'($urandom_range(0, 8));
         cfg_dly_gate = ($urandom_range(0, 2) == 0) ? 32'd0 : 32'($urandom_range(1, 4000)) * 65536;
         cfg_ofs_gate = ($urandom_range(0, 2) == 0) ? 32'd0 : 32'($urandom_range(1, 4000)) * 65536;
@@ -2210,6 +2626,11 @@ module tb_exch;
         if ($urandom_range(0, 3) == 0) cfg_ref_port = 3'($urandom_range(0, P - 1));
         if ($urandom_range(0, 3) == 0) cfg_cand_port = 3'($urandom_range(0, P - 1));
         if ($urandom_range(0, 5) == 0) cfg_cand_en = !cfg_cand_en;
+        for (int q = 0; q < P; q++) begin
+          if ($urandom_range(0, 2) == 0) cfg_rx_lat[32*q+:32] = 32'($urandom_range(0, 400000));
+          if ($urandom_range(0, 2) == 0) cfg_tx_lat[32*q+:32] = 32'($urandom_range(0, 400000));
+        end
+        if ($urandom_range(0, 7) == 0) cfg_rx_lat[32*ref_port()+:32] = 32'h0FFF_FFFF;
         commit();
         wait_cycles($urandom_range(0, 1) ? 1 : 30);
       end else if (pick < 84) begin
@@ -2283,6 +2704,10 @@ module tb_exch;
     case_cand_pairing();
     case_cand_restart();
     case_table_timing();
+    case_gen_running();
+    case_gen_shift();
+    case_gen_identity();
+    case_gen_cand();
     case_random(20000);
     drain();
     check(model_checks > 1000, $sformatf("model compared %0d active cycles", model_checks));
