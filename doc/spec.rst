@@ -1070,10 +1070,10 @@ filter and timeout settings as the reference channel, and its ``reseed``
 input is tied low. It restarts and follows generation changes as the
 reference channel does (see Gates), with ``CAND_CTRL.port``,
 ``CAND_CTRL.enable`` and the candidate master identity in place of the
-reference's. While the enable is clear the channel restarts in every cycle, so it drops
-every record, counts nothing and sends no offset. The first records judged
-after an enable are those presented in the first cycle in which
-``cfg_cand_en`` is set.
+reference's. While the enable is clear the channel restarts in every cycle,
+so it drops every record, counts nothing and sends no offset. The first
+records judged after an enable are those presented in the first cycle in
+which ``cfg_cand_en`` is set.
 
 ``sts_ref_valid`` and ``sts_cand_valid`` clear in the cycle after their
 channel restarts and set together with its first ``ofs_valid`` (or
