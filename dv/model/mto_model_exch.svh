@@ -40,6 +40,8 @@ typedef struct {
   int          cand_port;
   logic [79:0] cand_master_id;
   logic [31:0] cand_asym;
+  logic [31:0] rx_lat[8];
+  logic [31:0] tx_lat[8];
 } exch_cfg_t;
 
 typedef struct {
@@ -72,6 +74,8 @@ typedef struct {
   logic [3:0]  dly_filt;
   logic [7:0]  gen;
   logic [15:0] exch_timeout;
+  logic [31:0] rx_lat;
+  logic [31:0] tx_lat;
 } chan_cfg_t;
 
 // Outputs of one channel
@@ -120,6 +124,7 @@ typedef struct {
   logic signed [47:0] p3;
   int                 age;
   longint             written;
+  bit                 old;
 } dreq_entry_t;
 
 // Difference A - B - C + Q of two {sec, ns, frac} timestamps, Q in 2^-16 ns
@@ -139,6 +144,14 @@ function automatic exch_diff_t exch_difference(
   return r;
 endfunction
 
+// Move of mpd_f at a generation change, floor(-(drx + dtx) / 2)
+function automatic wide_t mpd_shift(logic [31:0] old_rx, logic [31:0] new_rx, logic [31:0] old_tx,
+                                    logic [31:0] new_tx);
+  wide_t d;
+  d = (wide_t'(new_rx) - wide_t'(old_rx)) + (wide_t'(new_tx) - wide_t'(old_tx));
+  return (-d) >>> 1;
+endfunction
+
 function automatic logic [31:0] mpd_status(logic signed [63:0] mpd_f);
   if (mpd_f < 0) return 32'd0;
   if (wide_t'(mpd_f) > 64'hFFFF_FFFF) return 32'hFFFF_FFFF;
@@ -154,6 +167,7 @@ class exch_chan_model;
   ts_t                held_t2;
   logic        [63:0] held_c;
   logic signed [47:0] held_p2;
+  bit                 held_old;
   bit                 last_v;
   logic        [15:0] last_seq;
   dreq_entry_t        table_q      [DREQ_ENTRIES];
@@ -187,6 +201,9 @@ class exch_chan_model;
   longint             n_expire;
   longint             n_late;
   longint             n_overwrite;
+  longint             n_regen;
+  longint             n_fup_released;
+  longint             n_dresp_released;
 
   function new(string name);
     this.name = name;
@@ -210,11 +227,15 @@ class exch_chan_model;
     n_expire = 0;
     n_late = 0;
     n_overwrite = 0;
+    n_regen = 0;
+    n_fup_released = 0;
+    n_dresp_released = 0;
   endfunction
 
   // State cleared by a restart
   function void clear_channel();
     held_v = 0;
+    held_old = 0;
     last_v = 0;
     foreach (table_q[i]) table_q[i] = '{default: 0};
     ms_v = 0;
@@ -234,6 +255,27 @@ class exch_chan_model;
     filt_prev = 0;
     clear_channel();
     out.sts_valid = 0;
+  endfunction
+
+  // Keep running across a generation change: age the pairing state and move the filter
+  function void regen(wide_t shift);
+    wide_t f;
+    if (trace)
+      $display("exch_model: %s cycle %0d generation change, mpd_f %0d shift %0d", name, cycle,
+               mpd_f, shift);
+    if (held_v) held_old = 1;
+    foreach (table_q[i]) if (table_q[i].valid) table_q[i].old = 1;
+    ms_v = 0;
+    f = wide_t'(mpd_f) + shift;
+    mpd_f = f[63:0];
+
+    // Shift a filter result still in flight, so that it lands on the moved filter
+    foreach (events[i])
+    if (events[i].kind == XE_MPD) begin
+      f = wide_t'(events[i].value[63:0]) + shift;
+      events[i].value = wide_t'($signed(f[63:0]));
+    end
+    n_regen++;
   endfunction
 
   function void schedule(exch_ev_t ev);
@@ -400,6 +442,7 @@ class exch_chan_model;
         last_seq = seq;
         if (pr[12+`MTO_FLAG_TWO_STEP]) begin
           held_v   = 1;
+          held_old = 0;
           held_seq = seq;
           held_t2  = ts;
           held_c   = pr[`MTO_PR_CORR];
@@ -409,7 +452,10 @@ class exch_chan_model;
         end
       end
       `MTO_MSG_FOLLOW_UP: begin
-        if (held_v && held_seq == seq) begin
+        if (held_v && held_seq == seq && held_old) begin
+          held_v = 0;
+          n_fup_released++;
+        end else if (held_v && held_seq == seq) begin
           held_v = 0;
           sync_pair(held_t2, held_p2, pr[`MTO_PR_BODY_SEC], pr[`MTO_PR_BODY_NS],
                     held_c + pr[`MTO_PR_CORR]);
@@ -417,7 +463,10 @@ class exch_chan_model;
       end
       default: begin
         i = find_entry(seq);
-        if (i >= 0) begin
+        if (i >= 0 && table_q[i].old) begin
+          table_q[i].valid = 0;
+          n_dresp_released++;
+        end else if (i >= 0) begin
           if (writes - table_q[i].written >= DREQ_ENTRIES) n_late++;
           table_q[i].valid = 0;
           df = exch_difference(
@@ -523,6 +572,7 @@ class exch_chan_model;
     table_q[i].p3 = rec[`MTO_TXR_PSTEP];
     table_q[i].age = 0;
     table_q[i].written = writes;
+    table_q[i].old = 0;
     writes++;
   endfunction
 
@@ -545,8 +595,9 @@ class exch_chan_model;
   endfunction
 
   // Advance one cycle: restart, hold, reseed, epoch and this cycle's records of the port
-  function void tick(chan_cfg_t cfg, bit do_restart, bit hold, logic reseed, logic epoch, bit rx_v,
-                     logic [`MTO_RXR_W-1:0] rx, bit tx_v, logic [`MTO_TXR_W-1:0] tx);
+  function void tick(chan_cfg_t cfg, bit do_restart, bit hold, bit gen_change, wide_t shift,
+                     logic reseed, logic epoch, bit rx_v, logic [`MTO_RXR_W-1:0] rx, bit tx_v,
+                     logic [`MTO_TXR_W-1:0] tx);
     exch_ev_t keep[$];
     exch_ev_t due_now[$];
     int filt;
@@ -559,6 +610,9 @@ class exch_chan_model;
 
     // Show mpd_f of this cycle next cycle
     out.sts_mpd = mpd_status(mpd_f);
+
+    // A generation change moves mpd_f as a filter update of this cycle would
+    if (gen_change && !do_restart && !hold) regen(shift);
 
     // Emit filtered increments one per cycle
     filt_backlog += filt_prev;
@@ -608,6 +662,12 @@ class exch_model;
   int                   prev_ref;
   logic                 prev_cand_en;
   int                   prev_cand_port;
+  logic           [7:0] prev_domain;
+  logic          [79:0] prev_master_id;
+  logic          [79:0] prev_cand_master_id;
+  logic          [63:0] prev_own_clock_id;
+  logic          [31:0] prev_rx_lat          [8];
+  logic          [31:0] prev_tx_lat          [8];
 
   bit                   trace;
 
@@ -645,6 +705,8 @@ class exch_model;
     c.dly_filt = cfg.dly_filt;
     c.gen = cfg.gen;
     c.exch_timeout = cfg.exch_timeout;
+    c.rx_lat = cfg.rx_lat[cfg.ref_port&7];
+    c.tx_lat = cfg.tx_lat[cfg.ref_port&7];
     return c;
   endfunction
 
@@ -655,6 +717,8 @@ class exch_model;
     c.master_id = cfg.cand_master_id;
     c.req_id = {cfg.own_clock_id, 16'(cfg.cand_port + 1)};
     c.asym = cfg.cand_asym;
+    c.rx_lat = cfg.rx_lat[cfg.cand_port&7];
+    c.tx_lat = cfg.tx_lat[cfg.cand_port&7];
     return c;
   endfunction
 
@@ -663,28 +727,50 @@ class exch_model;
                      logic [`MTO_RXR_W-1:0] rx_rec[8], logic [7:0] tx_valid,
                      logic [`MTO_TXR_W-1:0] tx_rec[8]);
     chan_cfg_t rc, cc;
-    bit ref_restart, cand_restart, rp_ok, cp_ok;
+    bit ref_restart, cand_restart, gen_change, rp_ok, cp_ok;
+    wide_t ref_shift, cand_shift;
     rc = ref_cfg(cfg);
     cc = cand_cfg(cfg);
     ref_chan.trace = trace;
     cand_chan.trace = trace;
 
-    // Restart on a generation, port or enable change
-    ref_restart = have_prev && (cfg.gen != prev_gen || cfg.ref_port != prev_ref);
-    cand_restart = have_prev && (cfg.gen != prev_gen || cfg.cand_port != prev_cand_port ||
-                                 cfg.cand_en != prev_cand_en);
+    // Restart on a change of identity, follow a generation change otherwise
+    ref_restart = have_prev && (cfg.ref_port != prev_ref || cfg.domain != prev_domain ||
+                                cfg.master_id != prev_master_id ||
+                                cfg.own_clock_id != prev_own_clock_id);
+    cand_restart = have_prev && (cfg.cand_port != prev_cand_port || cfg.cand_en != prev_cand_en ||
+                                 cfg.domain != prev_domain ||
+                                 cfg.cand_master_id != prev_cand_master_id ||
+                                 cfg.own_clock_id != prev_own_clock_id);
+    gen_change = have_prev && cfg.gen != prev_gen;
+    rp_ok = (cfg.ref_port < num_ports);
+    cp_ok = (cfg.cand_port < num_ports);
+    ref_shift = 0;
+    cand_shift = 0;
+    if (gen_change && rp_ok)
+      ref_shift = mpd_shift(prev_rx_lat[cfg.ref_port], cfg.rx_lat[cfg.ref_port],
+                            prev_tx_lat[cfg.ref_port], cfg.tx_lat[cfg.ref_port]);
+    if (gen_change && cp_ok)
+      cand_shift = mpd_shift(prev_rx_lat[cfg.cand_port], cfg.rx_lat[cfg.cand_port],
+                             prev_tx_lat[cfg.cand_port], cfg.tx_lat[cfg.cand_port]);
     have_prev = 1;
     prev_gen = cfg.gen;
     prev_ref = cfg.ref_port;
     prev_cand_en = cfg.cand_en;
     prev_cand_port = cfg.cand_port;
+    prev_domain = cfg.domain;
+    prev_master_id = cfg.master_id;
+    prev_cand_master_id = cfg.cand_master_id;
+    prev_own_clock_id = cfg.own_clock_id;
+    prev_rx_lat = cfg.rx_lat;
+    prev_tx_lat = cfg.tx_lat;
 
-    rp_ok = (cfg.ref_port < num_ports);
-    cp_ok = (cfg.cand_port < num_ports);
-    ref_chan.tick(rc, ref_restart, 0, reseed, epoch, rp_ok && rx_valid[rc.port&7],
-                  rx_rec[rc.port&7], rp_ok && tx_valid[rc.port&7], tx_rec[rc.port&7]);
-    cand_chan.tick(cc, cand_restart, !cfg.cand_en, 1'b0, epoch, cp_ok && rx_valid[cc.port&7],
-                   rx_rec[cc.port&7], cp_ok && tx_valid[cc.port&7], tx_rec[cc.port&7]);
+    ref_chan.tick(rc, ref_restart, 0, gen_change, ref_shift, reseed, epoch,
+                  rp_ok && rx_valid[rc.port&7], rx_rec[rc.port&7], rp_ok && tx_valid[rc.port&7],
+                  tx_rec[rc.port&7]);
+    cand_chan.tick(cc, cand_restart, !cfg.cand_en, gen_change, cand_shift, 1'b0, epoch,
+                   cp_ok && rx_valid[cc.port&7], rx_rec[cc.port&7], cp_ok && tx_valid[cc.port&7],
+                   tx_rec[cc.port&7]);
 
     out.ofs_valid = ref_chan.out.ofs_valid;
     out.ofs = ref_chan.out.ofs;

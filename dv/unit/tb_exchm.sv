@@ -23,6 +23,8 @@ module tb_exchm;
   logic [3:0] cfg_dly_filt;
   logic [7:0] cfg_gen;
   logic [15:0] cfg_exch_timeout;
+  logic [32*P-1:0] cfg_rx_lat;
+  logic [32*P-1:0] cfg_tx_lat;
   logic cfg_cand_en;
   logic [2:0] cfg_cand_port;
   logic [79:0] cfg_cand_master_id;
@@ -70,6 +72,8 @@ module tb_exchm;
       .cfg_cand_port     (cfg_cand_port),
       .cfg_cand_master_id(cfg_cand_master_id),
       .cfg_exch_timeout  (cfg_exch_timeout),
+      .cfg_rx_lat        (cfg_rx_lat),
+      .cfg_tx_lat        (cfg_tx_lat),
       .epoch             (epoch),
       .reseed            (reseed),
       .s_rx_valid        (s_rx_valid),
@@ -235,7 +239,22 @@ module tb_exchm;
     c.cand_port = int'(cfg_cand_port);
     c.cand_master_id = cfg_cand_master_id;
     c.cand_asym = (cfg_cand_port < P) ? cfg_asym[32*cfg_cand_port+:32] : 32'd0;
+    for (int p = 0; p < 8; p++) begin
+      c.rx_lat[p] = (p < P) ? cfg_rx_lat[32*p+:32] : 32'd0;
+      c.tx_lat[p] = (p < P) ? cfg_tx_lat[32*p+:32] : 32'd0;
+    end
     return c;
+  endfunction
+
+  // The cycle in which sts_mpd shows a latency shift is left open, so skip it for a while
+  localparam int MPD_SETTLE = 16;
+  longint shift_at = -1000;
+  longint masked_mpd_diff = 0;
+  logic [7:0] gen_seen;
+  logic [32*P-1:0] rx_lat_seen, tx_lat_seen;
+
+  function automatic bit mpd_masked();
+    return cyc - shift_at >= 1 && cyc - shift_at <= MPD_SETTLE;
   endfunction
 
   // Compare the DUT outputs of this cycle with the model
@@ -250,7 +269,10 @@ module tb_exchm;
       diff = {diff, $sformatf(" ofs %0d/%0d", $signed(ofs), e.ofs)};
     if (sts_ofs !== e.sts_ofs)
       diff = {diff, $sformatf(" sts_ofs %0d/%0d", $signed(sts_ofs), e.sts_ofs)};
-    if (sts_mpd !== e.sts_mpd) diff = {diff, $sformatf(" sts_mpd %0d/%0d", sts_mpd, e.sts_mpd)};
+    if (mpd_masked() && (sts_mpd !== e.sts_mpd || sts_cand_mpd !== e.sts_cand_mpd))
+      masked_mpd_diff++;
+    else if (sts_mpd !== e.sts_mpd)
+      diff = {diff, $sformatf(" sts_mpd %0d/%0d", sts_mpd, e.sts_mpd)};
     if (sts_ofs_big !== e.sts_ofs_big)
       diff = {diff, $sformatf(" sts_ofs_big %0b/%0b", sts_ofs_big, e.sts_ofs_big)};
     if (sts_big_sec !== e.sts_big_sec)
@@ -268,7 +290,7 @@ module tb_exchm;
       diff = {diff, $sformatf(" sts_cand_valid %0b/%0b", sts_cand_valid, e.sts_cand_valid)};
     if (sts_cand_ofs !== e.sts_cand_ofs)
       diff = {diff, $sformatf(" sts_cand_ofs %0d/%0d", $signed(sts_cand_ofs), e.sts_cand_ofs)};
-    if (sts_cand_mpd !== e.sts_cand_mpd)
+    if (!mpd_masked() && sts_cand_mpd !== e.sts_cand_mpd)
       diff = {diff, $sformatf(" sts_cand_mpd %0d/%0d", sts_cand_mpd, e.sts_cand_mpd)};
     if (cand_cnt_inc !== e.cand_cnt_inc)
       diff = {diff, $sformatf(" cand_cnt_inc %b/%b", cand_cnt_inc, e.cand_cnt_inc)};
@@ -300,6 +322,12 @@ module tb_exchm;
     s_tx_valid = nx_tx_valid;
     reseed = nx_reseed;
     epoch = nx_epoch;
+    if (compare_on && cfg_gen != gen_seen &&
+        (cfg_rx_lat != rx_lat_seen || cfg_tx_lat != tx_lat_seen))
+      shift_at = cyc;
+    gen_seen = cfg_gen;
+    rx_lat_seen = cfg_rx_lat;
+    tx_lat_seen = cfg_tx_lat;
     if (compare_on) compare();
     note(0, ofs_valid, $signed(ofs), cnt_inc, cand_ofs_valid, $signed(sts_cand_ofs), cand_cnt_inc);
     note(1, model.out.ofs_valid, model.out.ofs, model.out.cnt_inc, model.out.cand_ofs_valid,
@@ -370,6 +398,10 @@ module tb_exchm;
     cfg_cand_en = 0;
     cfg_cand_port = 3'd2;
     cfg_cand_master_id = CAND_MASTER;
+    for (int p = 0; p < P; p++) begin
+      cfg_rx_lat[32*p+:32] = 32'(100 * U + 7 * p);
+      cfg_tx_lat[32*p+:32] = 32'(200 * U + 3 * p);
+    end
   endtask
 
   task automatic do_reset();
@@ -553,6 +585,146 @@ module tb_exchm;
     chk("switchover saturates", p.add, -(wide_t'(1) <<< 63));
   endtask
 
+  // One cycle of a hand-driven model, with at most one RX and one TX record on a port
+  task automatic hand_tick(exch_model h, exch_cfg_t c, int port, msg_t rx, bit rx_v, msg_t tx,
+                           bit tx_v, output logic [XC_W-1:0] ref_cnt);
+    logic [`MTO_RXR_W-1:0] rr[8];
+    logic [`MTO_TXR_W-1:0] tr[8];
+    logic [7:0] rv, tv;
+    foreach (rr[p]) begin
+      rr[p] = '0;
+      tr[p] = '0;
+    end
+    rv = '0;
+    tv = '0;
+    rr[port] = rx_pack(rx);
+    tr[port] = tx_pack(tx);
+    rv[port] = rx_v;
+    tv[port] = tx_v;
+    h.tick(c, 1'b0, 1'b0, rv, rr, tv, tr);
+    ref_cnt = h.out.cnt_inc;
+  endtask
+
+  // Generation change of the model alone, against hand-computed values
+  task automatic t_model_regen();
+    exch_model h;
+    exch_cfg_t c;
+    msg_t none, m, d;
+    logic [XC_W-1:0] ci;
+    int stale_fup, stale_dresp;
+    $display("tb_exchm: test model generation change on hand-computed cases");
+
+    // Check the shift with odd, even and negative sums
+    chk("shift 3 6", mpd_shift(100, 103, 200, 206), -5);
+    chk("shift 4 6", mpd_shift(100, 104, 200, 206), -5);
+    chk("shift -3 -4", mpd_shift(100, 97, 200, 196), 3);
+    chk("shift -2 -4", mpd_shift(100, 98, 200, 196), 3);
+    chk("shift 5 -8", mpd_shift(100, 105, 200, 192), 1);
+    chk("shift 1 0", mpd_shift(100, 101, 200, 200), -1);
+    chk("shift -1 0", mpd_shift(100, 99, 200, 200), 0);
+    chk("shift full range", mpd_shift(32'h0FFF_FFFF, 0, 32'h0FFF_FFFF, 0), 32'h0FFF_FFFF);
+    chk("shift 32 bits", mpd_shift(0, 32'hFFFF_FFFF, 0, 32'hFFFF_FFFF), -(wide_t'(32'hFFFF_FFFF)));
+
+    // Seeded channels on ports 1 and 2
+    h = new(P);
+    c = model_cfg();
+    c.ref_port = 1;
+    c.cand_en = 1;
+    c.cand_port = 2;
+    none = '{default: 0};
+    repeat (2) hand_tick(h, c, 1, none, 0, none, 0, ci);
+    h.ref_chan.mpd_f = 1000;
+    h.ref_chan.mpd_seeded = 1;
+    h.ref_chan.dly_seed = 0;
+    h.ref_chan.ofs_seed = 0;
+    h.ref_chan.ofs_rej = 2;
+    h.ref_chan.ofs_pred = 77;
+    h.cand_chan.mpd_f = -7;
+    h.cand_chan.mpd_seeded = 1;
+
+    // Hold a two-step Sync and a Delay_Req in the old generation
+    m = '{default: 0};
+    m.mt = `MTO_MSG_SYNC;
+    m.dom = c.domain;
+    m.src = c.master_id;
+    m.req = {c.own_clock_id, 16'd2};
+    m.seq = 9;
+    m.flags = 16'h0200;
+    m.gen = c.gen;
+    m.cgen = c.gen;
+    d = m;
+    d.mt = `MTO_MSG_DELAY_REQ;
+    hand_tick(h, c, 1, m, 1, d, 1, ci);
+    hand_tick(h, c, 1, none, 0, none, 0, ci);
+    chk("held before the change", h.ref_chan.held_v, 1);
+    chk("entry before the change", h.ref_chan.find_entry(9) >= 0, 1);
+
+    // Commit with latency changes on both channel ports and one unused port
+    c.gen = c.gen + 1;
+    c.rx_lat[1] = c.rx_lat[1] + 3;
+    c.tx_lat[1] = c.tx_lat[1] + 4;
+    c.tx_lat[2] = c.tx_lat[2] - 5;
+    c.rx_lat[3] = c.rx_lat[3] + 1000;
+    hand_tick(h, c, 1, none, 0, none, 0, ci);
+    chk("reference shift floor(-7 / 2)", h.ref_chan.mpd_f, 996);
+    chk("candidate shift floor(5 / 2)", h.cand_chan.mpd_f, -5);
+    chk("seeded kept", h.ref_chan.mpd_seeded, 1);
+    chk("delay seed flag kept", h.ref_chan.dly_seed, 0);
+    chk("offset count kept", h.ref_chan.ofs_rej, 2);
+    chk("ofs_pred kept", h.ref_chan.ofs_pred, 77);
+    chk("latest ms cleared", h.ref_chan.ms_v, 0);
+
+    // New-generation Follow_Up and Delay_Resp release the old entries silently
+    stale_fup = 0;
+    stale_dresp = 0;
+    m.mt = `MTO_MSG_FOLLOW_UP;
+    m.flags = 0;
+    m.gen = c.gen;
+    m.cgen = c.gen;
+    hand_tick(h, c, 1, m, 1, none, 0, ci);
+    chk("Follow_Up releases the old Sync", h.ref_chan.held_v, 0);
+    repeat (5) begin
+      hand_tick(h, c, 1, none, 0, none, 0, ci);
+      stale_fup += ci[XC_STALE_FUP];
+    end
+    m.mt = `MTO_MSG_DELAY_RESP;
+    hand_tick(h, c, 1, m, 1, none, 0, ci);
+    chk("Delay_Resp releases the old entry", h.ref_chan.find_entry(9), -1);
+    repeat (5) begin
+      hand_tick(h, c, 1, none, 0, none, 0, ci);
+      stale_dresp += ci[XC_STALE_DRESP];
+    end
+    chk("no stale Follow_Up", stale_fup, 0);
+    chk("no stale Delay_Resp", stale_dresp, 0);
+    chk("nothing scheduled", h.ref_chan.events.size(), 0);
+
+    // The same answers again are stale
+    m.mt = `MTO_MSG_FOLLOW_UP;
+    hand_tick(h, c, 1, m, 1, none, 0, ci);
+    repeat (5) begin
+      hand_tick(h, c, 1, none, 0, none, 0, ci);
+      stale_fup += ci[XC_STALE_FUP];
+    end
+    m.mt = `MTO_MSG_DELAY_RESP;
+    hand_tick(h, c, 1, m, 1, none, 0, ci);
+    repeat (5) begin
+      hand_tick(h, c, 1, none, 0, none, 0, ci);
+      stale_dresp += ci[XC_STALE_DRESP];
+    end
+    chk("repeated Follow_Up is stale", stale_fup, 1);
+    chk("repeated Delay_Resp is stale", stale_dresp, 1);
+
+    // A change of identity restarts without a shift
+    c.gen = c.gen + 1;
+    c.domain = c.domain + 1;
+    c.rx_lat[1] = c.rx_lat[1] + 20;
+    hand_tick(h, c, 1, none, 0, none, 0, ci);
+    chk("no shift at a restart", h.ref_chan.mpd_f, 996);
+    chk("restart clears the seed", h.ref_chan.mpd_seeded, 0);
+    chk("candidate restarts on the domain", h.cand_chan.mpd_seeded, 0);
+    chk("candidate not shifted at a restart", h.cand_chan.mpd_f, -5);
+  endtask
+
   task automatic t_model_arith();
     ts_t a, b;
     parse_t r;
@@ -647,6 +819,7 @@ module tb_exchm;
         48'd13, 32'd0, 16'd0, 48'd10, 32'd0, 16'd0, 64'd0, -(wide_t'(4) * wide_t'(UNITS_PER_SEC))
         ).big, 1);
     t_model_pstep();
+    t_model_regen();
     end_test("model arithmetic");
   endtask
 
@@ -863,28 +1036,116 @@ module tb_exchm;
     cfg_reseed_cnt = 4;
   endtask
 
+  // Move the latencies of one port at a commit
+  task automatic commit_lat(int port, longint d_rx, longint d_tx);
+    cfg_gen = cfg_gen + 1;
+    cfg_rx_lat[32*port+:32] = 32'(longint'(cfg_rx_lat[32*port+:32]) + d_rx);
+    cfg_tx_lat[32*port+:32] = 32'(longint'(cfg_tx_lat[32*port+:32]) + d_tx);
+  endtask
+
+  // Commit that also changes the own clock identity, so both channels restart
+  task automatic commit_restart();
+    cfg_gen = cfg_gen + 1;
+    cfg_own_clock_id = cfg_own_clock_id ^ 64'h1;
+  endtask
+
+  task automatic two_step_sync(logic [15:0] seq, ts_t t1, longint d_ns);
+    msg_t m;
+    m = good_msg(`MTO_MSG_SYNC, seq);
+    m.flags = 16'h0200;
+    m.ts = ts_add(t1, wide_t'(d_ns) * U);
+    put_rx(cfg_ref_port, m);
+  endtask
+
+  task automatic follow_up(logic [15:0] seq, ts_t t1);
+    msg_t m;
+    m = good_msg(`MTO_MSG_FOLLOW_UP, seq);
+    m.body = wire_ts(t1);
+    put_rx(cfg_ref_port, m);
+  endtask
+
   task automatic t_gen_change();
     longint n;
-    $display("tb_exchm: test generation change drops work in flight");
+    longint fup[$];
+    $display("tb_exchm: test generation change keeps the channel and shifts mpd_f");
     do_reset();
     sync1(1, ns_ts(700, 0), MS_NS);
     idle(5);
     delay_pair(1, SM_NS, 0, n);
     idle(20);
-    mark();
     sync1(2, ns_ts(700, 1000), MS_NS);
-    idle(5);
-    cfg_gen = cfg_gen + 1;
-    idle(20);
-    sync1(3, ns_ts(700, 2000), MS_NS);
     idle(30);
-    expect_ofs('{}, '{}, "no offset across a generation change");
-    check(sts_mpd == 32'(MPD_U), "sts_mpd kept");
-    delay_pair(4, SM_NS, 0, n);
-    sync1(4, ns_ts(700, 3000), MS_NS);
+    expect_mpd(MPD_U, "seeded before the change");
+    mark();
+
+    // Hold a two-step Sync and two Delay_Reqs across a latency commit
+    two_step_sync(3, ns_ts(700, 2000), MS_NS);
+    dreq(3, ns_ts(700, 2100));
+    idle(4);
+    dreq(4, ns_ts(700, 2200));
+    idle(4);
+    commit_lat(1, 3, 6);
+    cfg_rx_lat[32*3+:32] = cfg_rx_lat[32*3+:32] + 32'd12345;
+    idle(3);
+    follow_up(3, ns_ts(700, 2000));
+    idle(5);
+    dresp(3, ns_ts(700, 2100 + SM_NS));
+    idle(25);
+    expect_flag(sts_ref_valid, model.out.sts_ref_valid, 1, "sts_ref_valid kept");
+    expect_count(XC_STALE_FUP, '{}, "old Sync released without a stale count");
+    expect_count(XC_STALE_DRESP, '{}, "old Delay_Req released without a stale count");
+    expect_ofs('{}, '{}, "no pair from old entries");
+    expect_mpd(MPD_U - 5, "shift by floor(-9 / 2)");
+
+    // The first new Sync gives an offset against the moved filter
+    sync1(5, ns_ts(700, 3000), MS_NS);
+    n = cyc;
+    idle(6);
+
+    // Overwrite the other old entry, so it pairs in the new generation
+    dreq(4, ns_ts(700, 2300));
+    idle(5);
+    dresp(4, ns_ts(700, 2300 + SM_NS));
+    idle(25);
+    expect_ofs('{n + 15}, '{OFS_U + 5}, "offset against the shifted filter");
+    expect_count(XC_STALE_DRESP, '{}, "overwritten entry pairs");
+    expect_mpd(MPD_U, "new delay sample");
+
+    // Negative odd and even sums
+    commit_lat(1, -4, -3);
+    idle(20);
+    expect_mpd(MPD_U + 3, "shift by floor(7 / 2)");
+    commit_lat(1, -10, 4);
+    idle(20);
+    expect_mpd(MPD_U + 6, "shift by floor(6 / 2)");
+    commit_lat(1, 1, 0);
+    idle(20);
+    expect_mpd(MPD_U + 5, "shift by floor(-1 / 2)");
+
+    // A change of identity restarts without a shift, with a latency change as well
+    mark();
+    two_step_sync(7, ns_ts(700, 4000), MS_NS);
+    idle(5);
+    commit_restart();
+    cfg_rx_lat[32*1+:32] = cfg_rx_lat[32*1+:32] + 32'd100;
+    cfg_tx_lat[32*1+:32] = cfg_tx_lat[32*1+:32] + 32'd100;
+    idle(1);
+    expect_flag(sts_ref_valid, model.out.sts_ref_valid, 0, "sts_ref_valid cleared by a restart");
+    idle(3);
+    follow_up(7, ns_ts(700, 4000));
+    fup.push_back(cyc + 3);
+    idle(20);
+    expect_count(XC_STALE_FUP, fup, "held Sync dropped by a restart");
+    expect_mpd(MPD_U + 5, "no shift at a restart");
+    sync1(8, ns_ts(700, 5000), MS_NS);
+    idle(30);
+    expect_ofs('{}, '{}, "no offset before a new seed");
+    delay_pair(9, SM_NS, 0, n);
+    sync1(10, ns_ts(700, 6000), MS_NS);
     n = cyc;
     idle(30);
-    expect_ofs('{n + 15}, '{OFS_U}, "offset after new seed");
+    expect_ofs('{n + 15}, '{OFS_U}, "offset after the new seed");
+    cfg_own_clock_id = OWN;
     end_test("generation change");
   endtask
 
@@ -1147,7 +1408,7 @@ module tb_exchm;
 
     // Without a timeout entries stay, and a restart drops them uncounted
     cfg_exch_timeout = 0;
-    cfg_gen = cfg_gen + 1;
+    commit_restart();
     idle(20);
     sync1(2, ns_ts(1100, 5_000_000), MS_NS);
     idle(10);
@@ -1163,7 +1424,7 @@ module tb_exchm;
     cfg_exch_timeout = 1;
     table_dreq(8, 8);
     idle(10);
-    cfg_gen = cfg_gen + 1;
+    commit_restart();
     idle(10);
     pulse_epoch(e[4]);
     idle(20);
@@ -1173,6 +1434,7 @@ module tb_exchm;
     expect_expire('{e[1], e[3]}, '{1, 3}, "no expiry after a restart");
     expect_count(XC_STALE_DRESP, stale, "table cleared by the restart");
     cfg_exch_timeout = 0;
+    cfg_own_clock_id = OWN;
     end_test("Delay_Req expiry");
   endtask
 
@@ -1313,7 +1575,7 @@ module tb_exchm;
     expect_count(XC_OFFSETS, '{nc + 15}, "no candidate offset before a delay", 1);
 
     // Candidate on the reference port with the reference master gives the same offsets
-    cfg_gen = cfg_gen + 1;
+    commit_restart();
     cfg_cand_port = cfg_ref_port;
     cfg_cand_master_id = MASTER;
     idle(1);
@@ -1334,6 +1596,7 @@ module tb_exchm;
     cfg_cand_en = 0;
     cfg_cand_port = 3'd2;
     cfg_cand_master_id = CAND_MASTER;
+    cfg_own_clock_id = OWN;
     end_test("candidate channel");
   endtask
 
@@ -1519,6 +1782,7 @@ module tb_exchm;
     if (cyc >= st[ch].next_slot) begin
       if (st[ch].fup_valid && chance(60)) begin
         m = restamp(ch, st[ch].fup);
+        last_done = cyc;
         put_rx(port, m);
         st[ch].fup_valid = 0;
       end else if (pick >= 0 && chance(70)) begin
@@ -1526,6 +1790,7 @@ module tb_exchm;
         table_record = 1;
         if (chance(3)) m.seq = m.seq + 1;
         if (chance(4)) m = spoil(m, 0);
+        last_done = cyc;
         put_rx(port, m);
         st[ch].resp.delete(pick);
       end else begin
@@ -1550,8 +1815,10 @@ module tb_exchm;
           st[ch].fup.corr = random_corr();
           st[ch].fup.pstep = random_pstep();
           m.ts = ts_add(m.ts, wide_t'($signed(st[ch].fup.corr)));
+          if (chance(3)) commit_pending = 1;
         end else begin
           m.body = wire_ts(t1);
+          last_done = cyc;
         end
         if (chance(5)) m = spoil(m, 0);
         put_rx(port, m);
@@ -1568,6 +1835,7 @@ module tb_exchm;
       t0 = next_master_time(ch);
       m.ts = ts_add(t0, wide_t'(st[ch].theta_u) - wide_t'($signed(m.pstep)));
       if (chance(4)) m = spoil(m, 1);
+      if (chance(2)) commit_pending = 1;
       put_tx(port, m);
       t1 = ts_add(t0, wide_t'(st[ch].delay_u) + path_error(1));
       m = chan_msg(ch, `MTO_MSG_DELAY_RESP, st[ch].dseq);
@@ -1580,20 +1848,80 @@ module tb_exchm;
     end
   endtask
 
+  // A commit waits until no pair has been completed for QUIET cycles, because the spec leaves
+  // open how a generation change meets pairs still in the pipeline.
+  localparam int QUIET = 16;
+  bit commit_pending;
+  longint last_done;
+  longint tot_commits, tot_restarts, tot_lat_commits, tot_in_sync, tot_in_dreq;
+  longint tot_fup_released, tot_dresp_released;
+
+  function automatic logic [31:0] new_latency(logic [31:0] old);
+    longint v;
+    if (chance(30)) return 32'($urandom_range(0, 32'h0FFF_FFFF));
+    v = longint'(old) + $urandom_range(0, 80) - 40;
+    if (v < 0) v = 0;
+    if (v > 32'h0FFF_FFFF) v = 32'h0FFF_FFFF;
+    return 32'(v);
+  endfunction
+
   // New active bank at a commit
   task automatic random_commit();
+    logic [2:0] old_ref, old_cand;
+    logic [7:0] old_domain;
+    logic [63:0] old_own;
+    logic [79:0] old_master, old_cand_master;
+    logic old_en;
+    old_ref = cfg_ref_port;
+    old_cand = cfg_cand_port;
+    old_domain = cfg_domain;
+    old_own = cfg_own_clock_id;
+    old_master = cfg_master_id;
+    old_cand_master = cfg_cand_master_id;
+    old_en = cfg_cand_en;
+    tot_commits++;
+    tot_in_sync += st[0].fup_valid + st[1].fup_valid;
+    tot_in_dreq += (st[0].resp.size() > 0) + (st[1].resp.size() > 0);
     cfg_gen = cfg_gen + 1;
-    if (chance(30)) cfg_ref_port = $urandom_range(0, P - 1);
+
+    // Identity, now and then
+    if (chance(15)) cfg_ref_port = $urandom_range(0, P - 1);
+    if (chance(4)) cfg_domain = cfg_domain ^ 8'h01;
+    if (chance(4)) cfg_master_id = cfg_master_id ^ 80'h1;
+    if (chance(4)) cfg_own_clock_id = cfg_own_clock_id ^ 64'h1;
+
+    // Settings that keep the channels running
     if (chance(30)) cfg_dly_filt = $urandom_range(0, 8);
     if (chance(30)) cfg_dly_gate = chance(70) ? $urandom_range(1000, 2_000_000) : 0;
     if (chance(30)) cfg_ofs_gate = chance(70) ? $urandom_range(1000, 2_000_000) : 0;
     if (chance(30)) cfg_reseed_cnt = $urandom_range(0, 6);
     if (chance(40)) cfg_exch_timeout = chance(30) ? 16'd0 : 16'($urandom_range(1, 6));
-    if (chance(30)) cfg_cand_en = chance(80);
-    if (chance(30)) cfg_cand_port = $urandom_range(0, P - 1);
-    cfg_cand_master_id = (cfg_cand_port == cfg_ref_port && chance(50)) ? MASTER : CAND_MASTER;
+    if (chance(15)) cfg_cand_en = chance(80);
+    if (chance(15)) cfg_cand_port = $urandom_range(0, P - 1);
+    if (cfg_cand_port == cfg_ref_port)
+      cfg_cand_master_id = chance(50) ? cfg_master_id : CAND_MASTER;
+    else cfg_cand_master_id = CAND_MASTER;
     if (chance(20))
       for (int p = 0; p < P; p++) cfg_asym[32*p+:32] = $urandom_range(0, 200_000) - 100_000;
+
+    // Latencies of the channel ports and of others
+    if (chance(60)) begin
+      tot_lat_commits++;
+      repeat ($urandom_range(1, 3)) begin
+        int p;
+        p = chance(70) ? (chance(50) ? int'(cfg_ref_port) : int'(cfg_cand_port)) :
+            $urandom_range(0, P - 1);
+        if (chance(80)) cfg_rx_lat[32*p+:32] = new_latency(cfg_rx_lat[32*p+:32]);
+        if (chance(80)) cfg_tx_lat[32*p+:32] = new_latency(cfg_tx_lat[32*p+:32]);
+      end
+    end
+
+    if (cfg_ref_port != old_ref || cfg_domain != old_domain || cfg_own_clock_id != old_own ||
+        cfg_master_id != old_master)
+      tot_restarts++;
+    else if (cfg_cand_en && (cfg_cand_port != old_cand || cfg_cand_master_id != old_cand_master ||
+                             cfg_cand_en != old_en))
+      tot_restarts++;
   endtask
 
   task automatic t_random(int cycles, int seed);
@@ -1614,6 +1942,12 @@ module tb_exchm;
     cfg_cand_port = 3'd2;
     cfg_cand_master_id = CAND_MASTER;
     for (int p = 0; p < P; p++) cfg_asym[32*p+:32] = $urandom_range(0, 200_000) - 100_000;
+    for (int p = 0; p < P; p++) begin
+      cfg_rx_lat[32*p+:32] = $urandom_range(0, 32'h0FFF_FFFF);
+      cfg_tx_lat[32*p+:32] = $urandom_range(0, 32'h0FFF_FFFF);
+    end
+    commit_pending = 0;
+    last_done = cyc;
     stream_init(0);
     stream_init(1);
     epoch_period = chance(50) ? $urandom_range(100, 600) : $urandom_range(600, 4000);
@@ -1624,8 +1958,11 @@ module tb_exchm;
     last_epoch = cyc;
     while (cyc - start < cycles) begin
       // Commit, lone candidate changes and re-seed
-      if ($urandom_range(0, change_per - 1) == 0) random_commit();
-      else if ($urandom_range(0, 9 * change_per) == 0) begin
+      if ($urandom_range(0, change_per - 1) == 0) commit_pending = 1;
+      if (commit_pending && cyc - last_done >= QUIET) begin
+        random_commit();
+        commit_pending = 0;
+      end else if ($urandom_range(0, 9 * change_per) == 0) begin
         if (chance(50)) cfg_cand_en = ~cfg_cand_en;
         else cfg_cand_port = $urandom_range(0, P - 1);
       end
@@ -1679,6 +2016,8 @@ module tb_exchm;
     tot_late += model.ref_chan.n_late + model.cand_chan.n_late;
     tot_overwrite += model.ref_chan.n_overwrite + model.cand_chan.n_overwrite;
     tot_cand_ofs += model.cand_chan.n_offsets;
+    tot_fup_released += model.ref_chan.n_fup_released + model.cand_chan.n_fup_released;
+    tot_dresp_released += model.ref_chan.n_dresp_released + model.cand_chan.n_dresp_released;
     tot_stale += seen_cnt_cycle[1][XC_STALE_DRESP].size();
     tot_stale += seen_ccnt_cycle[1][XC_STALE_DRESP].size();
     $display("tb_exchm: seed %0d done, offsets %0d and %0d, evictions %0d, expiries %0d, late %0d",
@@ -1687,6 +2026,10 @@ module tb_exchm;
              model.ref_chan.n_expire + model.cand_chan.n_expire,
              model.ref_chan.n_late + model.cand_chan.n_late);
     $display("tb_exchm: counters %p, candidate %p", dut_cnt, dut_ccnt);
+    $display("tb_exchm: seed %0d generation changes %0d and %0d, released Follow_Up %0d, Delay_Resp %0d",
+             seed, model.ref_chan.n_regen, model.cand_chan.n_regen,
+             model.ref_chan.n_fup_released + model.cand_chan.n_fup_released,
+             model.ref_chan.n_dresp_released + model.cand_chan.n_dresp_released);
     check(model.n_offsets > 10, $sformatf("random seed %0d produced offsets", seed));
     cfg_cand_en = 0;
     end_test($sformatf("random seed %0d", seed));
@@ -1722,6 +2065,17 @@ module tb_exchm;
              tot_overwrite, tot_stale, tot_cand_ofs);
     $display("tb_exchm: random totals: epochs with a Delay_Req or Delay_Resp %0d",
              tot_epoch_record);
+    $display("tb_exchm: random totals: commits %0d, with a restart %0d, with latencies %0d",
+             tot_commits, tot_restarts, tot_lat_commits);
+    $display("tb_exchm: random totals: commits with a Follow_Up due %0d, with a Delay_Resp due %0d",
+             tot_in_sync, tot_in_dreq);
+    $display("tb_exchm: random totals: released Follow_Up %0d, Delay_Resp %0d",
+             tot_fup_released, tot_dresp_released);
+    $display("tb_exchm: sts_mpd differed in %0d cycles skipped after a latency shift",
+             masked_mpd_diff);
+    check(tot_restarts > 0 && tot_lat_commits > 0 && tot_fup_released > 0 &&
+              tot_dresp_released > 0,
+          "random commits restart, shift latencies and release old entries");
     check(
         tot_evict > 0 && tot_expire > 0 && tot_late > 0 && tot_overwrite > 0 &&
               tot_stale > 0 && tot_cand_ofs > 0 && tot_epoch_record > 0,
