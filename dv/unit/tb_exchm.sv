@@ -1145,7 +1145,7 @@ module tb_exchm;
     n = cyc;
     idle(30);
     expect_ofs('{n + 15}, '{OFS_U}, "offset after the new seed");
-    cfg_own_clock_id = OWN;
+    if (cfg_own_clock_id != OWN) commit_restart();
     end_test("generation change");
   endtask
 
@@ -1434,7 +1434,7 @@ module tb_exchm;
     expect_expire('{e[1], e[3]}, '{1, 3}, "no expiry after a restart");
     expect_count(XC_STALE_DRESP, stale, "table cleared by the restart");
     cfg_exch_timeout = 0;
-    cfg_own_clock_id = OWN;
+    if (cfg_own_clock_id != OWN) commit_restart();
     end_test("Delay_Req expiry");
   endtask
 
@@ -1596,7 +1596,7 @@ module tb_exchm;
     cfg_cand_en = 0;
     cfg_cand_port = 3'd2;
     cfg_cand_master_id = CAND_MASTER;
-    cfg_own_clock_id = OWN;
+    if (cfg_own_clock_id != OWN) commit_restart();
     end_test("candidate channel");
   endtask
 
@@ -1848,9 +1848,9 @@ module tb_exchm;
     end
   endtask
 
-  // A commit waits until no pair has been completed for QUIET cycles, because the spec leaves
-  // open how a generation change meets pairs still in the pipeline.
-  localparam int QUIET = 16;
+  // Hold a commit until no pair has been completed for quiet cycles (+quiet=N), because the
+  // cycle in which a generation change meets pairs still in the pipeline is left open.
+  int quiet = 16;
   bit commit_pending;
   longint last_done;
   longint tot_commits, tot_restarts, tot_lat_commits, tot_in_sync, tot_in_dreq;
@@ -1959,7 +1959,7 @@ module tb_exchm;
     while (cyc - start < cycles) begin
       // Commit, lone candidate changes and re-seed
       if ($urandom_range(0, change_per - 1) == 0) commit_pending = 1;
-      if (commit_pending && cyc - last_done >= QUIET) begin
+      if (commit_pending && cyc - last_done >= quiet) begin
         random_commit();
         commit_pending = 0;
       end else if ($urandom_range(0, 9 * change_per) == 0) begin
@@ -2038,6 +2038,7 @@ module tb_exchm;
   task automatic run_all();
     int only;
     model.trace = $test$plusargs("trace");
+    void'($value$plusargs("quiet=%d", quiet));
     if ($value$plusargs("seed=%d", only)) begin
       t_random(100_000, only);
       return;
@@ -2067,7 +2068,7 @@ module tb_exchm;
              tot_epoch_record);
     $display("tb_exchm: random totals: commits %0d, with a restart %0d, with latencies %0d",
              tot_commits, tot_restarts, tot_lat_commits);
-    $display("tb_exchm: random totals: commits with a Follow_Up due %0d, with a Delay_Resp due %0d",
+    $display("tb_exchm: random totals: channels with a Follow_Up due at a commit %0d, with a Delay_Resp due %0d",
              tot_in_sync, tot_in_dreq);
     $display("tb_exchm: random totals: released Follow_Up %0d, Delay_Resp %0d",
              tot_fup_released, tot_dresp_released);
