@@ -2026,7 +2026,8 @@ module tb_exchm;
              model.ref_chan.n_expire + model.cand_chan.n_expire,
              model.ref_chan.n_late + model.cand_chan.n_late);
     $display("tb_exchm: counters %p, candidate %p", dut_cnt, dut_ccnt);
-    $display("tb_exchm: seed %0d generation changes %0d and %0d, released Follow_Up %0d, Delay_Resp %0d",
+    $display({"tb_exchm: seed %0d generation changes %0d and %0d, ",
+              "released Follow_Up %0d, Delay_Resp %0d"},
              seed, model.ref_chan.n_regen, model.cand_chan.n_regen,
              model.ref_chan.n_fup_released + model.cand_chan.n_fup_released,
              model.ref_chan.n_dresp_released + model.cand_chan.n_dresp_released);
@@ -2068,8 +2069,8 @@ module tb_exchm;
              tot_epoch_record);
     $display("tb_exchm: random totals: commits %0d, with a restart %0d, with latencies %0d",
              tot_commits, tot_restarts, tot_lat_commits);
-    $display("tb_exchm: random totals: channels with a Follow_Up due at a commit %0d, with a Delay_Resp due %0d",
-             tot_in_sync, tot_in_dreq);
+    $display({"tb_exchm: random totals: channels with a Follow_Up due at a commit %0d, ",
+              "with a Delay_Resp due %0d"}, tot_in_sync, tot_in_dreq);
     $display("tb_exchm: random totals: released Follow_Up %0d, Delay_Resp %0d",
              tot_fup_released, tot_dresp_released);
     $display("tb_exchm: sts_mpd differed in %0d cycles skipped after a latency shift",
