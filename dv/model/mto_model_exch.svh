@@ -20,6 +20,7 @@ localparam int XL_BIG = 9;
 localparam int XL_DLY = 13;
 localparam int XL_MPD_F = 14;
 localparam int XL_OFS = 15;
+localparam int XL_ASYM = 7;
 
 // Delay_Req table
 localparam int DREQ_ENTRIES = 4;
@@ -97,6 +98,7 @@ localparam int XE_BIG = 1;
 localparam int XE_DELAY = 2;
 localparam int XE_MPD = 3;
 localparam int XE_OFFSET = 4;
+localparam int XE_SHIFT = 5;
 
 typedef struct {
   longint      due;
@@ -184,6 +186,9 @@ class exch_chan_model;
   int                 dly_rej;
   int                 ofs_rej;
 
+  // ASYM of the last cycles, read by an offset at n + XL_ASYM
+  logic        [31:0] asym_hist    [16];
+
   // Outputs of the next cycle and the schedule
   chan_out_t          out;
   exch_ev_t           events       [           $];
@@ -249,32 +254,33 @@ class exch_chan_model;
   // Drop work in flight and start over, keeping mpd_f and ofs_pred
   function void restart();
     if (trace && events.size() > 0)
-      $display("exch_model: %s cycle %0d restart, %0d events dropped", name, cycle, events.size());
-    events.delete();
+      $display("exch_model: %s cycle %0d restart, %0d events in flight", name, cycle, events.size());
+    begin
+      exch_ev_t keep[$];
+      foreach (events[i]) if (events[i].kind == XE_SHIFT) keep.push_back(events[i]);
+      events = keep;
+    end
     filt_backlog = 0;
     filt_prev = 0;
     clear_channel();
     out.sts_valid = 0;
   endfunction
 
-  // Keep running across a generation change: age the pairing state and move the filter
+  // Keep running across a generation change, and move the filter in the slot of a delay pair
+  // of the next cycle, so that pairs completed before the change still see the old mpd_f
   function void regen(wide_t shift);
-    wide_t f;
+    exch_ev_t ev;
     if (trace)
       $display("exch_model: %s cycle %0d generation change, mpd_f %0d shift %0d", name, cycle,
                mpd_f, shift);
     if (held_v) held_old = 1;
     foreach (table_q[i]) if (table_q[i].valid) table_q[i].old = 1;
     ms_v = 0;
-    f = wide_t'(mpd_f) + shift;
-    mpd_f = f[63:0];
-
-    // Shift a filter result still in flight, so that it lands on the moved filter
-    foreach (events[i])
-    if (events[i].kind == XE_MPD) begin
-      f = wide_t'(events[i].value[63:0]) + shift;
-      events[i].value = wide_t'($signed(f[63:0]));
-    end
+    ev = '{default: 0};
+    ev.due = cycle + 1 + XL_MPD_F;
+    ev.kind = XE_SHIFT;
+    ev.value = shift;
+    schedule(ev);
     n_regen++;
   endfunction
 
@@ -370,9 +376,14 @@ class exch_chan_model;
         mpd_f = ev.value[63:0];
         mpd_seeded = 1;
       end
+      XE_SHIFT: begin
+        o = wide_t'(mpd_f) + ev.value;
+        mpd_f = o[63:0];
+      end
       XE_OFFSET: begin
         if (mpd_seeded) begin
-          o = wide_t'(ev.value[63:0]) - wide_t'(mpd_f) - wide_t'($signed(cfg.asym));
+          o = wide_t'(ev.value[63:0]) - wide_t'(mpd_f) -
+              wide_t'($signed(asym_hist[(ev.due - XL_OFS + XL_ASYM)&15]));
           o = wide_t'($signed(o[63:0]));
           q = o - wide_t'(ofs_pred);
           verdict = gate_decide(1, q, cfg.ofs_gate, cfg.reseed_cnt, reseeded);
@@ -610,8 +621,8 @@ class exch_chan_model;
 
     // Show mpd_f of this cycle next cycle
     out.sts_mpd = mpd_status(mpd_f);
+    asym_hist[cycle&15] = cfg.asym;
 
-    // A generation change moves mpd_f as a filter update of this cycle would
     if (gen_change && !do_restart && !hold) regen(shift);
 
     // Emit filtered increments one per cycle

@@ -246,17 +246,6 @@ module tb_exchm;
     return c;
   endfunction
 
-  // The cycle in which sts_mpd shows a latency shift is left open, so skip it for a while
-  localparam int MPD_SETTLE = 16;
-  longint shift_at = -1000;
-  longint masked_mpd_diff = 0;
-  logic [7:0] gen_seen;
-  logic [32*P-1:0] rx_lat_seen, tx_lat_seen;
-
-  function automatic bit mpd_masked();
-    return cyc - shift_at >= 1 && cyc - shift_at <= MPD_SETTLE;
-  endfunction
-
   // Compare the DUT outputs of this cycle with the model
   task automatic compare();
     exch_out_t e;
@@ -269,9 +258,7 @@ module tb_exchm;
       diff = {diff, $sformatf(" ofs %0d/%0d", $signed(ofs), e.ofs)};
     if (sts_ofs !== e.sts_ofs)
       diff = {diff, $sformatf(" sts_ofs %0d/%0d", $signed(sts_ofs), e.sts_ofs)};
-    if (mpd_masked() && (sts_mpd !== e.sts_mpd || sts_cand_mpd !== e.sts_cand_mpd))
-      masked_mpd_diff++;
-    else if (sts_mpd !== e.sts_mpd)
+    if (sts_mpd !== e.sts_mpd)
       diff = {diff, $sformatf(" sts_mpd %0d/%0d", sts_mpd, e.sts_mpd)};
     if (sts_ofs_big !== e.sts_ofs_big)
       diff = {diff, $sformatf(" sts_ofs_big %0b/%0b", sts_ofs_big, e.sts_ofs_big)};
@@ -290,7 +277,7 @@ module tb_exchm;
       diff = {diff, $sformatf(" sts_cand_valid %0b/%0b", sts_cand_valid, e.sts_cand_valid)};
     if (sts_cand_ofs !== e.sts_cand_ofs)
       diff = {diff, $sformatf(" sts_cand_ofs %0d/%0d", $signed(sts_cand_ofs), e.sts_cand_ofs)};
-    if (!mpd_masked() && sts_cand_mpd !== e.sts_cand_mpd)
+    if (sts_cand_mpd !== e.sts_cand_mpd)
       diff = {diff, $sformatf(" sts_cand_mpd %0d/%0d", sts_cand_mpd, e.sts_cand_mpd)};
     if (cand_cnt_inc !== e.cand_cnt_inc)
       diff = {diff, $sformatf(" cand_cnt_inc %b/%b", cand_cnt_inc, e.cand_cnt_inc)};
@@ -322,12 +309,6 @@ module tb_exchm;
     s_tx_valid = nx_tx_valid;
     reseed = nx_reseed;
     epoch = nx_epoch;
-    if (compare_on && cfg_gen != gen_seen &&
-        (cfg_rx_lat != rx_lat_seen || cfg_tx_lat != tx_lat_seen))
-      shift_at = cyc;
-    gen_seen = cfg_gen;
-    rx_lat_seen = cfg_rx_lat;
-    tx_lat_seen = cfg_tx_lat;
     if (compare_on) compare();
     note(0, ofs_valid, $signed(ofs), cnt_inc, cand_ofs_valid, $signed(sts_cand_ofs), cand_cnt_inc);
     note(1, model.out.ofs_valid, model.out.ofs, model.out.cnt_inc, model.out.cand_ofs_valid,
@@ -666,8 +647,7 @@ module tb_exchm;
     c.tx_lat[2] = c.tx_lat[2] - 5;
     c.rx_lat[3] = c.rx_lat[3] + 1000;
     hand_tick(h, c, 1, none, 0, none, 0, ci);
-    chk("reference shift floor(-7 / 2)", h.ref_chan.mpd_f, 996);
-    chk("candidate shift floor(5 / 2)", h.cand_chan.mpd_f, -5);
+    chk("not shifted at the change", h.ref_chan.mpd_f, 1000);
     chk("seeded kept", h.ref_chan.mpd_seeded, 1);
     chk("delay seed flag kept", h.ref_chan.dly_seed, 0);
     chk("offset count kept", h.ref_chan.ofs_rej, 2);
@@ -696,7 +676,16 @@ module tb_exchm;
     end
     chk("no stale Follow_Up", stale_fup, 0);
     chk("no stale Delay_Resp", stale_dresp, 0);
-    chk("nothing scheduled", h.ref_chan.events.size(), 0);
+    chk("only the shift scheduled", h.ref_chan.events.size(), 1);
+
+    // The shift lands in the filter slot of a delay pair of cycle m + 1
+    hand_tick(h, c, 1, none, 0, none, 0, ci);
+    chk("not shifted in cycle m + 14", h.ref_chan.mpd_f, 1000);
+    hand_tick(h, c, 1, none, 0, none, 0, ci);
+    chk("reference shift floor(-7 / 2)", h.ref_chan.mpd_f, 996);
+    chk("candidate shift floor(5 / 2)", h.cand_chan.mpd_f, -5);
+    hand_tick(h, c, 1, none, 0, none, 0, ci);
+    chk("sts_mpd in cycle m + 16", h.out.sts_mpd, 996);
 
     // The same answers again are stale
     m.mt = `MTO_MSG_FOLLOW_UP;
@@ -723,6 +712,17 @@ module tb_exchm;
     chk("restart clears the seed", h.ref_chan.mpd_seeded, 0);
     chk("candidate restarts on the domain", h.cand_chan.mpd_seeded, 0);
     chk("candidate not shifted at a restart", h.cand_chan.mpd_f, -5);
+
+    // A shift already made survives a restart that follows
+    hand_tick(h, c, 1, none, 0, none, 0, ci);
+    c.gen = c.gen + 1;
+    c.tx_lat[1] = c.tx_lat[1] - 8;
+    hand_tick(h, c, 1, none, 0, none, 0, ci);
+    repeat (3) hand_tick(h, c, 1, none, 0, none, 0, ci);
+    c.gen = c.gen + 1;
+    c.own_clock_id = c.own_clock_id ^ 64'h1;
+    repeat (20) hand_tick(h, c, 1, none, 0, none, 0, ci);
+    chk("shift survives a restart", h.ref_chan.mpd_f, 1000);
   endtask
 
   task automatic t_model_arith();
@@ -1779,7 +1779,7 @@ module tb_exchm;
         pick = i;
         break;
       end
-    if (cyc >= st[ch].next_slot) begin
+    if (cyc >= st[ch].next_slot && cyc - last_commit >= COMMIT_CLEAR) begin
       if (st[ch].fup_valid && chance(60)) begin
         m = restamp(ch, st[ch].fup);
         last_done = cyc;
@@ -1848,11 +1848,18 @@ module tb_exchm;
     end
   endtask
 
-  // Hold a commit until no pair has been completed for quiet cycles (+quiet=N), because the
-  // cycle in which a generation change meets pairs still in the pipeline is left open.
-  int quiet = 16;
+  // Hold a commit until no pair has been completed for quiet cycles (+quiet=N, none by default)
+  int quiet = 0;
   bit commit_pending;
   longint last_done;
+  longint last_commit;
+
+  // No completing record in the commit cycle and the 4 after it, as in the core
+  localparam int COMMIT_CLEAR = 5;
+
+  // The model reads EXCH_TIMEOUT in the epoch cycle, the core 2 cycles later, so keep epochs
+  // out of the 2 cycles before a commit
+  localparam int EPOCH_CLEAR = 3;
   longint tot_commits, tot_restarts, tot_lat_commits, tot_in_sync, tot_in_dreq;
   longint tot_fup_released, tot_dresp_released;
 
@@ -1948,6 +1955,7 @@ module tb_exchm;
     end
     commit_pending = 0;
     last_done = cyc;
+    last_commit = cyc;
     stream_init(0);
     stream_init(1);
     epoch_period = chance(50) ? $urandom_range(100, 600) : $urandom_range(600, 4000);
@@ -1959,9 +1967,11 @@ module tb_exchm;
     while (cyc - start < cycles) begin
       // Commit, lone candidate changes and re-seed
       if ($urandom_range(0, change_per - 1) == 0) commit_pending = 1;
-      if (commit_pending && cyc - last_done >= quiet) begin
+      if (commit_pending && cyc - last_done >= quiet && cyc - last_commit >= 14 &&
+          cyc - last_epoch >= EPOCH_CLEAR) begin
         random_commit();
         commit_pending = 0;
+        last_commit = cyc;
       end else if ($urandom_range(0, 9 * change_per) == 0) begin
         if (chance(50)) cfg_cand_en = ~cfg_cand_en;
         else cfg_cand_port = $urandom_range(0, P - 1);
@@ -2073,8 +2083,6 @@ module tb_exchm;
               "with a Delay_Resp due %0d"}, tot_in_sync, tot_in_dreq);
     $display("tb_exchm: random totals: released Follow_Up %0d, Delay_Resp %0d",
              tot_fup_released, tot_dresp_released);
-    $display("tb_exchm: sts_mpd differed in %0d cycles skipped after a latency shift",
-             masked_mpd_diff);
     check(tot_restarts > 0 && tot_lat_commits > 0 && tot_fup_released > 0 &&
               tot_dresp_released > 0,
           "random commits restart, shift latencies and release old entries");
