@@ -313,7 +313,7 @@ class exch_chan_model;
       gate_decide = 0;
     end else if (g != 0 && abs_w(x) > wide_t'(g)) begin
       rej = (rej + 1) & 8'hFF;
-      if (rej == limit) begin
+      if (rej >= limit) begin
         seed = 1;
         rej = 0;
         reseeded = 1;

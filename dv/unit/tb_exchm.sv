@@ -592,7 +592,8 @@ module tb_exchm;
     exch_cfg_t c;
     msg_t none, m, d;
     logic [XC_W-1:0] ci;
-    int stale_fup, stale_dresp;
+    int stale_fup, stale_dresp, verdict;
+    bit reseeded;
     $display("tb_exchm: test model generation change on hand-computed cases");
 
     // Check the shift with odd, even and negative sums
@@ -718,11 +719,19 @@ module tb_exchm;
     c.gen = c.gen + 1;
     c.tx_lat[1] = c.tx_lat[1] - 8;
     hand_tick(h, c, 1, none, 0, none, 0, ci);
-    repeat (3) hand_tick(h, c, 1, none, 0, none, 0, ci);
+    repeat (13) hand_tick(h, c, 1, none, 0, none, 0, ci);
     c.gen = c.gen + 1;
     c.own_clock_id = c.own_clock_id ^ 64'h1;
     repeat (20) hand_tick(h, c, 1, none, 0, none, 0, ci);
     chk("shift survives a restart", h.ref_chan.mpd_f, 1000);
+
+    // A count kept above a lowered RESEED_CNT re-seeds at the next outlier
+    h.ref_chan.ofs_seed = 0;
+    h.ref_chan.ofs_rej = 5;
+    verdict = h.ref_chan.gate_decide(1, 1000, 32'd10, 8'd2, reseeded);
+    chk("outlier past RESEED_CNT", verdict, 2);
+    chk("re-seed past RESEED_CNT", reseeded, 1);
+    chk("count cleared past RESEED_CNT", h.ref_chan.ofs_rej, 0);
   endtask
 
   task automatic t_model_arith();
@@ -2036,9 +2045,9 @@ module tb_exchm;
              model.ref_chan.n_expire + model.cand_chan.n_expire,
              model.ref_chan.n_late + model.cand_chan.n_late);
     $display("tb_exchm: counters %p, candidate %p", dut_cnt, dut_ccnt);
-    $display({"tb_exchm: seed %0d generation changes %0d and %0d, ",
-              "released Follow_Up %0d, Delay_Resp %0d"},
-             seed, model.ref_chan.n_regen, model.cand_chan.n_regen,
+    $display("tb_exchm: seed %0d generation changes %0d and %0d", seed, model.ref_chan.n_regen,
+             model.cand_chan.n_regen);
+    $display("tb_exchm: seed %0d released Follow_Up %0d, Delay_Resp %0d", seed,
              model.ref_chan.n_fup_released + model.cand_chan.n_fup_released,
              model.ref_chan.n_dresp_released + model.cand_chan.n_dresp_released);
     check(model.n_offsets > 10, $sformatf("random seed %0d produced offsets", seed));
@@ -2079,8 +2088,8 @@ module tb_exchm;
              tot_epoch_record);
     $display("tb_exchm: random totals: commits %0d, with a restart %0d, with latencies %0d",
              tot_commits, tot_restarts, tot_lat_commits);
-    $display({"tb_exchm: random totals: channels with a Follow_Up due at a commit %0d, ",
-              "with a Delay_Resp due %0d"}, tot_in_sync, tot_in_dreq);
+    $display("tb_exchm: random totals: Follow_Up due at a commit %0d, Delay_Resp due %0d",
+             tot_in_sync, tot_in_dreq);
     $display("tb_exchm: random totals: released Follow_Up %0d, Delay_Resp %0d",
              tot_fup_released, tot_dresp_released);
     check(tot_restarts > 0 && tot_lat_commits > 0 && tot_fup_released > 0 &&
