@@ -1154,6 +1154,13 @@ module tb_exchm;
     n = cyc;
     idle(30);
     expect_ofs('{n + 15}, '{OFS_U}, "offset after the new seed");
+
+    // A restart 14 cycles after a latency commit keeps the shift
+    commit_lat(1, 8, 0);
+    idle(14);
+    commit_restart();
+    idle(20);
+    expect_mpd(MPD_U - 4, "shift kept across a restart in cycle m + 14");
     if (cfg_own_clock_id != OWN) commit_restart();
     end_test("generation change");
   endtask
