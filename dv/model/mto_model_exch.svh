@@ -20,6 +20,7 @@ localparam int XL_BIG = 9;
 localparam int XL_DLY = 13;
 localparam int XL_MPD_F = 14;
 localparam int XL_OFS = 15;
+localparam int XL_ASYM = 7;
 
 // Delay_Req table
 localparam int DREQ_ENTRIES = 4;
@@ -40,6 +41,8 @@ typedef struct {
   int          cand_port;
   logic [79:0] cand_master_id;
   logic [31:0] cand_asym;
+  logic [31:0] rx_lat[8];
+  logic [31:0] tx_lat[8];
 } exch_cfg_t;
 
 typedef struct {
@@ -72,6 +75,8 @@ typedef struct {
   logic [3:0]  dly_filt;
   logic [7:0]  gen;
   logic [15:0] exch_timeout;
+  logic [31:0] rx_lat;
+  logic [31:0] tx_lat;
 } chan_cfg_t;
 
 // Outputs of one channel
@@ -93,6 +98,7 @@ localparam int XE_BIG = 1;
 localparam int XE_DELAY = 2;
 localparam int XE_MPD = 3;
 localparam int XE_OFFSET = 4;
+localparam int XE_SHIFT = 5;
 
 typedef struct {
   longint      due;
@@ -120,6 +126,7 @@ typedef struct {
   logic signed [47:0] p3;
   int                 age;
   longint             written;
+  bit                 old;
 } dreq_entry_t;
 
 // Difference A - B - C + Q of two {sec, ns, frac} timestamps, Q in 2^-16 ns
@@ -139,6 +146,14 @@ function automatic exch_diff_t exch_difference(
   return r;
 endfunction
 
+// Move of mpd_f at a generation change, floor(-(drx + dtx) / 2)
+function automatic wide_t mpd_shift(logic [31:0] old_rx, logic [31:0] new_rx, logic [31:0] old_tx,
+                                    logic [31:0] new_tx);
+  wide_t d;
+  d = (wide_t'(new_rx) - wide_t'(old_rx)) + (wide_t'(new_tx) - wide_t'(old_tx));
+  return (-d) >>> 1;
+endfunction
+
 function automatic logic [31:0] mpd_status(logic signed [63:0] mpd_f);
   if (mpd_f < 0) return 32'd0;
   if (wide_t'(mpd_f) > 64'hFFFF_FFFF) return 32'hFFFF_FFFF;
@@ -154,6 +169,7 @@ class exch_chan_model;
   ts_t                held_t2;
   logic        [63:0] held_c;
   logic signed [47:0] held_p2;
+  bit                 held_old;
   bit                 last_v;
   logic        [15:0] last_seq;
   dreq_entry_t        table_q      [DREQ_ENTRIES];
@@ -169,6 +185,9 @@ class exch_chan_model;
   bit                 ofs_seed;
   int                 dly_rej;
   int                 ofs_rej;
+
+  // ASYM of the last cycles, read by an offset at n + XL_ASYM
+  logic        [31:0] asym_hist    [16];
 
   // Outputs of the next cycle and the schedule
   chan_out_t          out;
@@ -187,6 +206,9 @@ class exch_chan_model;
   longint             n_expire;
   longint             n_late;
   longint             n_overwrite;
+  longint             n_regen;
+  longint             n_fup_released;
+  longint             n_dresp_released;
 
   function new(string name);
     this.name = name;
@@ -210,11 +232,15 @@ class exch_chan_model;
     n_expire = 0;
     n_late = 0;
     n_overwrite = 0;
+    n_regen = 0;
+    n_fup_released = 0;
+    n_dresp_released = 0;
   endfunction
 
   // State cleared by a restart
   function void clear_channel();
     held_v = 0;
+    held_old = 0;
     last_v = 0;
     foreach (table_q[i]) table_q[i] = '{default: 0};
     ms_v = 0;
@@ -228,12 +254,34 @@ class exch_chan_model;
   // Drop work in flight and start over, keeping mpd_f and ofs_pred
   function void restart();
     if (trace && events.size() > 0)
-      $display("exch_model: %s cycle %0d restart, %0d events dropped", name, cycle, events.size());
-    events.delete();
+      $display("exch_model: %s cycle %0d restart, %0d events in flight", name, cycle, events.size());
+    begin
+      exch_ev_t keep[$];
+      foreach (events[i]) if (events[i].kind == XE_SHIFT) keep.push_back(events[i]);
+      events = keep;
+    end
     filt_backlog = 0;
     filt_prev = 0;
     clear_channel();
     out.sts_valid = 0;
+  endfunction
+
+  // Keep running across a generation change, and move the filter in the slot of a delay pair
+  // of the next cycle, so that pairs completed before the change still see the old mpd_f
+  function void regen(wide_t shift);
+    exch_ev_t ev;
+    if (trace)
+      $display("exch_model: %s cycle %0d generation change, mpd_f %0d shift %0d", name, cycle,
+               mpd_f, shift);
+    if (held_v) held_old = 1;
+    foreach (table_q[i]) if (table_q[i].valid) table_q[i].old = 1;
+    ms_v = 0;
+    ev = '{default: 0};
+    ev.due = cycle + 1 + XL_MPD_F;
+    ev.kind = XE_SHIFT;
+    ev.value = shift;
+    schedule(ev);
+    n_regen++;
   endfunction
 
   function void schedule(exch_ev_t ev);
@@ -265,7 +313,7 @@ class exch_chan_model;
       gate_decide = 0;
     end else if (g != 0 && abs_w(x) > wide_t'(g)) begin
       rej = (rej + 1) & 8'hFF;
-      if (rej == limit) begin
+      if (rej >= limit) begin
         seed = 1;
         rej = 0;
         reseeded = 1;
@@ -328,9 +376,14 @@ class exch_chan_model;
         mpd_f = ev.value[63:0];
         mpd_seeded = 1;
       end
+      XE_SHIFT: begin
+        o = wide_t'(mpd_f) + ev.value;
+        mpd_f = o[63:0];
+      end
       XE_OFFSET: begin
         if (mpd_seeded) begin
-          o = wide_t'(ev.value[63:0]) - wide_t'(mpd_f) - wide_t'($signed(cfg.asym));
+          o = wide_t'(ev.value[63:0]) - wide_t'(mpd_f) -
+              wide_t'($signed(asym_hist[(ev.due - XL_OFS + XL_ASYM)&15]));
           o = wide_t'($signed(o[63:0]));
           q = o - wide_t'(ofs_pred);
           verdict = gate_decide(1, q, cfg.ofs_gate, cfg.reseed_cnt, reseeded);
@@ -400,6 +453,7 @@ class exch_chan_model;
         last_seq = seq;
         if (pr[12+`MTO_FLAG_TWO_STEP]) begin
           held_v   = 1;
+          held_old = 0;
           held_seq = seq;
           held_t2  = ts;
           held_c   = pr[`MTO_PR_CORR];
@@ -409,7 +463,10 @@ class exch_chan_model;
         end
       end
       `MTO_MSG_FOLLOW_UP: begin
-        if (held_v && held_seq == seq) begin
+        if (held_v && held_seq == seq && held_old) begin
+          held_v = 0;
+          n_fup_released++;
+        end else if (held_v && held_seq == seq) begin
           held_v = 0;
           sync_pair(held_t2, held_p2, pr[`MTO_PR_BODY_SEC], pr[`MTO_PR_BODY_NS],
                     held_c + pr[`MTO_PR_CORR]);
@@ -417,7 +474,10 @@ class exch_chan_model;
       end
       default: begin
         i = find_entry(seq);
-        if (i >= 0) begin
+        if (i >= 0 && table_q[i].old) begin
+          table_q[i].valid = 0;
+          n_dresp_released++;
+        end else if (i >= 0) begin
           if (writes - table_q[i].written >= DREQ_ENTRIES) n_late++;
           table_q[i].valid = 0;
           df = exch_difference(
@@ -523,6 +583,7 @@ class exch_chan_model;
     table_q[i].p3 = rec[`MTO_TXR_PSTEP];
     table_q[i].age = 0;
     table_q[i].written = writes;
+    table_q[i].old = 0;
     writes++;
   endfunction
 
@@ -545,8 +606,9 @@ class exch_chan_model;
   endfunction
 
   // Advance one cycle: restart, hold, reseed, epoch and this cycle's records of the port
-  function void tick(chan_cfg_t cfg, bit do_restart, bit hold, logic reseed, logic epoch, bit rx_v,
-                     logic [`MTO_RXR_W-1:0] rx, bit tx_v, logic [`MTO_TXR_W-1:0] tx);
+  function void tick(chan_cfg_t cfg, bit do_restart, bit hold, bit gen_change, wide_t shift,
+                     logic reseed, logic epoch, bit rx_v, logic [`MTO_RXR_W-1:0] rx, bit tx_v,
+                     logic [`MTO_TXR_W-1:0] tx);
     exch_ev_t keep[$];
     exch_ev_t due_now[$];
     int filt;
@@ -559,6 +621,9 @@ class exch_chan_model;
 
     // Show mpd_f of this cycle next cycle
     out.sts_mpd = mpd_status(mpd_f);
+    asym_hist[cycle&15] = cfg.asym;
+
+    if (gen_change && !do_restart && !hold) regen(shift);
 
     // Emit filtered increments one per cycle
     filt_backlog += filt_prev;
@@ -608,6 +673,12 @@ class exch_model;
   int                   prev_ref;
   logic                 prev_cand_en;
   int                   prev_cand_port;
+  logic           [7:0] prev_domain;
+  logic          [79:0] prev_master_id;
+  logic          [79:0] prev_cand_master_id;
+  logic          [63:0] prev_own_clock_id;
+  logic          [31:0] prev_rx_lat          [8];
+  logic          [31:0] prev_tx_lat          [8];
 
   bit                   trace;
 
@@ -645,6 +716,8 @@ class exch_model;
     c.dly_filt = cfg.dly_filt;
     c.gen = cfg.gen;
     c.exch_timeout = cfg.exch_timeout;
+    c.rx_lat = cfg.rx_lat[cfg.ref_port&7];
+    c.tx_lat = cfg.tx_lat[cfg.ref_port&7];
     return c;
   endfunction
 
@@ -655,6 +728,8 @@ class exch_model;
     c.master_id = cfg.cand_master_id;
     c.req_id = {cfg.own_clock_id, 16'(cfg.cand_port + 1)};
     c.asym = cfg.cand_asym;
+    c.rx_lat = cfg.rx_lat[cfg.cand_port&7];
+    c.tx_lat = cfg.tx_lat[cfg.cand_port&7];
     return c;
   endfunction
 
@@ -663,28 +738,50 @@ class exch_model;
                      logic [`MTO_RXR_W-1:0] rx_rec[8], logic [7:0] tx_valid,
                      logic [`MTO_TXR_W-1:0] tx_rec[8]);
     chan_cfg_t rc, cc;
-    bit ref_restart, cand_restart, rp_ok, cp_ok;
+    bit ref_restart, cand_restart, gen_change, rp_ok, cp_ok;
+    wide_t ref_shift, cand_shift;
     rc = ref_cfg(cfg);
     cc = cand_cfg(cfg);
     ref_chan.trace = trace;
     cand_chan.trace = trace;
 
-    // Restart on a generation, port or enable change
-    ref_restart = have_prev && (cfg.gen != prev_gen || cfg.ref_port != prev_ref);
-    cand_restart = have_prev && (cfg.gen != prev_gen || cfg.cand_port != prev_cand_port ||
-                                 cfg.cand_en != prev_cand_en);
+    // Restart on a change of identity, follow a generation change otherwise
+    ref_restart = have_prev && (cfg.ref_port != prev_ref || cfg.domain != prev_domain ||
+                                cfg.master_id != prev_master_id ||
+                                cfg.own_clock_id != prev_own_clock_id);
+    cand_restart = have_prev && (cfg.cand_port != prev_cand_port || cfg.cand_en != prev_cand_en ||
+                                 cfg.domain != prev_domain ||
+                                 cfg.cand_master_id != prev_cand_master_id ||
+                                 cfg.own_clock_id != prev_own_clock_id);
+    gen_change = have_prev && cfg.gen != prev_gen;
+    rp_ok = (cfg.ref_port < num_ports);
+    cp_ok = (cfg.cand_port < num_ports);
+    ref_shift = 0;
+    cand_shift = 0;
+    if (gen_change && rp_ok)
+      ref_shift = mpd_shift(prev_rx_lat[cfg.ref_port], cfg.rx_lat[cfg.ref_port],
+                            prev_tx_lat[cfg.ref_port], cfg.tx_lat[cfg.ref_port]);
+    if (gen_change && cp_ok)
+      cand_shift = mpd_shift(prev_rx_lat[cfg.cand_port], cfg.rx_lat[cfg.cand_port],
+                             prev_tx_lat[cfg.cand_port], cfg.tx_lat[cfg.cand_port]);
     have_prev = 1;
     prev_gen = cfg.gen;
     prev_ref = cfg.ref_port;
     prev_cand_en = cfg.cand_en;
     prev_cand_port = cfg.cand_port;
+    prev_domain = cfg.domain;
+    prev_master_id = cfg.master_id;
+    prev_cand_master_id = cfg.cand_master_id;
+    prev_own_clock_id = cfg.own_clock_id;
+    prev_rx_lat = cfg.rx_lat;
+    prev_tx_lat = cfg.tx_lat;
 
-    rp_ok = (cfg.ref_port < num_ports);
-    cp_ok = (cfg.cand_port < num_ports);
-    ref_chan.tick(rc, ref_restart, 0, reseed, epoch, rp_ok && rx_valid[rc.port&7],
-                  rx_rec[rc.port&7], rp_ok && tx_valid[rc.port&7], tx_rec[rc.port&7]);
-    cand_chan.tick(cc, cand_restart, !cfg.cand_en, 1'b0, epoch, cp_ok && rx_valid[cc.port&7],
-                   rx_rec[cc.port&7], cp_ok && tx_valid[cc.port&7], tx_rec[cc.port&7]);
+    ref_chan.tick(rc, ref_restart, 0, gen_change, ref_shift, reseed, epoch,
+                  rp_ok && rx_valid[rc.port&7], rx_rec[rc.port&7], rp_ok && tx_valid[rc.port&7],
+                  tx_rec[rc.port&7]);
+    cand_chan.tick(cc, cand_restart, !cfg.cand_en, gen_change, cand_shift, 1'b0, epoch,
+                   cp_ok && rx_valid[cc.port&7], rx_rec[cc.port&7], cp_ok && tx_valid[cc.port&7],
+                   tx_rec[cc.port&7]);
 
     out.ofs_valid = ref_chan.out.ofs_valid;
     out.ofs = ref_chan.out.ofs;
