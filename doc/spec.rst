@@ -1224,7 +1224,7 @@ consecutive rejections. A sample x (``d`` or ``q``) with gate value G
 
 1. With the seed flag set, the sample is a seed. The flag and the count clear.
 2. Otherwise an outlier is dropped and counted (DLY_OUTLIER or OFS_OUTLIER),
-   and the count increments. When the count reaches ``RESEED_CNT`` (0 acts
+   and the count increments. When the count reaches or exceeds ``RESEED_CNT`` (0 acts
    as 1), the seed flag sets, the count clears and RESEED is counted in the
    same cycle.
 3. Otherwise the sample is accepted and the count clears.
@@ -1251,8 +1251,9 @@ gain, limit or latency commit does not interrupt the offsets. The held Sync
 and every Delay_Req entry belong to the old generation from then on: a
 Follow_Up or Delay_Resp that matches one of them releases it without a pair
 and without counting it as stale, and a held Sync of the old generation is
-discarded by the next Sync as usual. The latest ``ms`` is cleared. The seed
-flags, the counts, ``ofs_pred`` and the seeded state of ``mpd_f`` are kept,
+discarded by the next Sync as usual. The latest ``ms`` is cleared. The last
+sequenceId, the seed flags, the counts, ``ofs_pred`` and the seeded state of
+``mpd_f`` are kept,
 and ``mpd_f`` is shifted by the change of the mean path delay that the
 commit's latencies cause on the channel's port p:
 
