@@ -276,3 +276,73 @@ were joined at the top level.
        TOD holds the generation back by one cycle, so the step, the pending
        step and the new latencies start on one leading value.
      - ``unit-tod``, ``unit-regs`` and ``top-step_epoch``.
+
+Code review
+-----------
+
+The landed block was read as a reviewer at a chip company would read it. The
+findings below are those that the reconfiguration and line-rate work did not
+already name.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - The exchange held one Delay_Req, so a late, out-of-order or lost
+       Delay_Resp stalled the delay path unless firmware waited a full
+       round trip between Delay_Reqs.
+     - major
+     - A four-entry table matched by sequenceId, with eviction of the
+       oldest, expiry after ``EXCH_TIMEOUT`` epochs and two new counters,
+       at one RX and one TX record per cycle.
+     - ``unit-exch`` and ``unit-exchm`` (out of order, late, duplicated,
+       lost, evicted, expired). CLOSED_LOOP_C1
+   * - C2
+     - A third SOF while two TX frames were open reused a slot, so a record
+       could carry another frame's timestamp. On the RX side a third open
+       frame took the next frame's pairing number.
+     - critical
+     - A TX frame that finds both slots held gets no slot, no record and no
+       edit and counts in TX_BAD. The RX pairing numbers track three open
+       frames, and an SOF closer than 9 cycles to the last taken one gets
+       no item.
+     - ``unit-txts`` and ``unit-rxts`` with random streams of good frames,
+       runts, frames without a terminate, back-to-back SOFs and error
+       characters, every record checked against the testbench's own model
+       and the counters balanced.
+   * - C3
+     - ``DGL_WIN`` reset to 1024, which suits N = 13 to 16 only.
+     - major
+     - The reset value is 2^(N-6), from 16 at N = 10 to 1024 at N = 16.
+     - ``unit-regs`` at N = 10, 14 and 16. Every closed-loop test but
+       ``top-lock_m20_2step`` runs on the reset value and checks it.
+   * - C4
+     - Use case 1 was never run at N = 16 from a 20 ppm offset.
+     - major
+     - CLOSED_LOOP_C4
+     - CLOSED_LOOP_C4_COV
+   * - C5
+     - No timestamp accuracy figure existed at N = 14, the default build.
+     - major
+     - CLOSED_LOOP_C5
+     - CLOSED_LOOP_C5_COV
+   * - C6
+     - Lost, stale, duplicated and misaddressed messages, an outlier, a
+       second master and a PLL holding ready low were tested only in unit
+       testbenches.
+     - major
+     - CLOSED_LOOP_C6
+     - CLOSED_LOOP_C6_COV
+   * - C7
+     - A servo port comment said reconfiguration was not part of the
+       release, and the full CI run took 43 minutes.
+     - minor
+     - The unused ``slew_rem`` servo input is gone. CI runs the tests and
+       the mutants side by side on every core.
+     - ``.ci/run`` (its time is given in the README).

@@ -1041,6 +1041,7 @@ Signal                  Dir  Width  Meaning
 ``cfg_rx_lat``          in   32P    Active ``RX_LAT`` of every port
 ``cfg_tx_lat``          in   32P    Active ``TX_LAT`` of every port
 ``epoch``               in   1      Epoch pulse from the servo
+``tod_step``            in   1      ``step_valid`` of a commit with a step
 ``reseed``              in   1      Pulse from the servo, re-seeds both gates
                                     of the reference channel
 ``ofs_valid``           out  1      Pulse with an accepted offset
@@ -1233,8 +1234,11 @@ A seed or accepted delay sample updates ``mpd_f`` as above. A seed or
 accepted offset sets ``ofs_pred``, ``sts_ofs`` and ``ofs`` to the offset,
 pulses ``ofs_valid`` and counts OFFSETS.
 
-Reset and a change of the channel's identity restart the channel: a change in
-cycle m of ``cfg_ref_port`` (``cfg_cand_port`` or ``cfg_cand_en`` for the
+Reset, a commanded step (``tod_step``, the ``step_valid`` pulse of the
+commit, in cycle m) and a change of the channel's identity restart the
+channel. A step restarts it because every later offset moves by the step, so
+the gates and the delay filter must start again. The identity changes are a
+change in cycle m of ``cfg_ref_port`` (``cfg_cand_port`` or ``cfg_cand_en`` for the
 candidate channel), ``cfg_domain``, ``cfg_master_id`` (``cfg_cand_master_id``)
 or ``cfg_own_clock_id`` against its value in the previous cycle. A restart
 clears the held Sync, the last sequenceId, the Delay_Req table, the latest

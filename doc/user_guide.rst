@@ -188,7 +188,7 @@ its Follow_Up or Delay_Resp without a pair, so the exchange loses at most one
 Sync pair and one delay pair. The delay filter, the outlier gates and the
 offset prediction keep their state, and the delay filter is shifted by the
 change in mean path delay that new latencies cause. A change of
-``REF_PORT``, ``DOMAIN``, ``MASTER_*`` or ``OWN_ID_*`` restarts the exchange
+``REF_PORT``, ``DOMAIN``, ``MASTER_*`` or ``OWN_ID_*``, and a commit with a step, restart the exchange
 instead: the delay filter is seeded again from the next delay sample, both
 gates take their next sample as a seed, and no offset is formed until a Sync
 and a complete Delay_Req and Delay_Resp exchange have been seen.

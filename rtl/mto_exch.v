@@ -24,6 +24,7 @@ module mto_exch #(
     input  wire [        32*NUM_PORTS-1:0] cfg_rx_lat,
     input  wire [        32*NUM_PORTS-1:0] cfg_tx_lat,
     input  wire                            epoch,
+    input  wire                            tod_step,
     input  wire                            reseed,
     input  wire [           NUM_PORTS-1:0] s_rx_valid,
     input  wire [`MTO_RXR_W*NUM_PORTS-1:0] s_rx_rec,
@@ -83,9 +84,11 @@ module mto_exch #(
     end
   end
 
-  // Restart a channel on a new identity, hold the candidate while disabled
+  // Restart a channel on a new identity or a step, hold the candidate while disabled
   wire gen_change = (cfg_gen != gen_reg);
-  wire shared_change = (cfg_domain != domain_reg) || (cfg_own_clock_id != own_clock_id_reg);
+  // A commanded step moves every later offset, so it restarts both channels like a new identity
+  wire shared_change = (cfg_domain != domain_reg) || (cfg_own_clock_id != own_clock_id_reg) ||
+                       tod_step;
   wire ref_clear = shared_change || (cfg_ref_port != ref_port_reg) ||
                    (cfg_master_id != master_id_reg);
   wire cand_clear = shared_change || (cfg_cand_port != cand_port_reg) ||

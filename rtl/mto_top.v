@@ -431,6 +431,7 @@ module mto_top #(
     .cfg_rx_lat       (cfg_rx_lat),
     .cfg_tx_lat       (cfg_tx_lat),
     .epoch            (epoch),
+    .tod_step         (step_valid),
     .reseed           (exch_reseed),
     .s_rx_valid       (rx_rec_valid),
     .s_rx_rec         (rx_rec),

@@ -75,6 +75,7 @@ module tb_exchm;
       .cfg_rx_lat        (cfg_rx_lat),
       .cfg_tx_lat        (cfg_tx_lat),
       .epoch             (epoch),
+      .tod_step          (1'b0),
       .reseed            (reseed),
       .s_rx_valid        (s_rx_valid),
       .s_rx_rec          (s_rx_rec),
