@@ -746,25 +746,66 @@ keeps counting until ``mto_sync_word`` takes the word into ``clk``.
 
 Let d be the RX frequency minus the core frequency, as a fraction. The phase
 phi then changes by -d cycles per core cycle. Successive samples are one RX
-beat apart, B = (1 - 2^-N) / \|2^-N + d\| helper cycles. At each sample the
-frequency detector starts a restoring divider of 47 steps that forms
+beat apart, B = (1 - 2^-N) / \|2^-N + d\| helper cycles. The beat period
+alone fits two frequencies, d and -2 x 2^-N - d, one on either side of the
+helper, so the frequency detector first settles the side.
 
-* d x 2^40 = (2(2^N - 1) - 2B) x 2^(40-N) / 2B when the port runs ahead of
-  the helper (2^-N + d > 0);
-* d x 2^40 = -(2(2^N - 1) + 2B) x 2^(40-N) / 2B when it runs behind.
+A 4-bit Gray counter of RX cycles in ``rx_clk`` is sampled into ``clk`` and
+summed over windows of 2^(N+4) core cycles, the first of which starts at
+reset. The sum S is good to two RX cycles. At the end of a window the port
+runs ahead of the helper (2^-N + d > 0) when S exceeds 2^(N+4) - 16, which
+leaves a margin of two at the edge of the no-beat band. The verdict of a
+window is applied 128 core cycles after the window ends, because ``stopped``
+is raised up to 69 cycles after the last RX edge. A window in which the port
+was stopped, or which is followed by a stop within those 128 cycles, leaves
+the side unknown until a later window settles it.
 
-This resolves d to about 2^-2N from two beats. The side is settled by a 4-bit
-Gray counter of RX cycles in ``rx_clk``, sampled into ``clk`` and summed over
-windows of 2^(N+4) core cycles. The port runs ahead of the helper when the sum
-exceeds 2^(N+4) - 16. The sum is good to about two RX cycles, so a window of
-2^N cycles could not tell the sides apart near the no-beat band, and a window
-of 2^(N+4) cycles leaves a margin of two. Until the first window ends the port
-is taken to run ahead, so ``fdet`` is usable at once, but ``in_range`` stays
-low. The verdict of a window is applied 128 core cycles after the window ends,
-because ``stopped`` is raised up to 69 cycles after the last RX edge. A window
-in which the port was stopped, or which is followed by a stop within those 128
-cycles, leaves the side as it was and keeps ``in_range`` low until the next
-window.
+A window can prove the port ahead before it ends. k core cycles into a window
+without a stop, the port runs ahead once the running sum s satisfies
+s - k + floor(k / 2^N) >= 3 and k >= 2^N, which takes about 3 / (2^-N + d)
+core cycles (3 x 2^N at d = 0, 12 x 2^N at the lower edge of the phase range).
+The proof sets the side at once, so a port near d = 0 gets its side within a
+quarter of the first window.
+
+While the port is known to run ahead, each sample with a beat period starts a
+restoring divider of 47 steps that forms
+
+   d x 2^40 = (2(2^N - 1) - 2B) x 2^(40-N) / 2B
+
+and resolves d to about 2^-2N from two beats. A port behind the helper, or one
+whose side is unknown, gets no value from its beats, because the value of the
+wrong side can send the FLL away from the master. Instead, every verdict
+that finds the port behind, and every verdict after a window that gave no beat
+value, issues the count of the window::
+
+   d x 2^40 = (S - 2^(N+4)) x 2^(36-N)           (saturated to 32 bits)
+
+which is good to 2^-N / 8. Such a value clears ``in_range``. Ports in the
+no-beat band, where the beat period exceeds the 2^(N+4) helper cycles a
+sample can span or there is no beat at all, therefore get a count value once
+per window as well. The side holds until the next verdict, so a port whose
+frequency jumps from ahead to behind gives values of the wrong side until
+then. An FLL with a gain below one never makes that jump, because it moves d
+towards zero.
+
+================================  =====================  ====================
+Port                              First value            Next values
+================================  =====================  ====================
+Ahead, beats within 2^(N+4)       One beat after the     Every beat, B helper
+helper cycles                     side is proven         cycles
+Behind, or in the no-beat band    2^(N+4) + 130 cycles   Every 2^(N+4) cycles
+                                  after a clean window
+                                  begins
+================================  =====================  ====================
+
+At N = 16 a window lasts 2.7 ms. A port at d = +20 ppm (beyond the phase
+range) is proven ahead within 0.3 ms and then gives a value every 73 us, good
+to about 10^-3 x 2^-N. A port at d = -20 ppm runs behind and gets a count
+value every 2.7 ms, good to 1.9 ppm. Outside 2^-N / 8 every value has the sign
+of d and at least three quarters of its size, so an FLL with a gain below one
+per value pulls in from both sides of the helper and across the no-beat band.
+Near d = 0 only beat values come, and their resolution is far finer than the
+handover threshold of 2^-N / 8 (1.9 ppm at N = 16).
 
 A port is ``in_range`` when it is known to run ahead of the helper, 2^-N + d
 exceeds 2^-N / 4, d is below 2^-N, a sample came within the last 2^(N+4)
@@ -806,8 +847,10 @@ first two samples after a stop. The beat period of the first one spans the
 stop, and the second one may start at an edge made by the clock starting
 again at an arbitrary point of the beat. The tracker restarts as after reset,
 so ``ph_ok`` returns only after a fresh ``fdet``, a new phase and two good
-samples, and after a full window has confirmed the side. The Gray counter has no reset,
-because only the differences of its samples are used.
+samples, and after a window without a stop has settled the side again. The
+Gray counter has no reset, because only the differences of its samples are
+used. Its differences enter the window sum from the third cycle after reset,
+so the first window starts with those three cycles counted.
 
 The jitter of a sample grows as 1 / \|1 + d x 2^N\| towards the no-beat band,
 because the beat edge gets slower. With 5 ps rms jitter on the RX edges the

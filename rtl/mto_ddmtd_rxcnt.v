@@ -12,6 +12,7 @@ module mto_ddmtd_rxcnt #(
 
   localparam GRAY_W = 4;
   localparam STOP_W = $clog2(STOP_CYCLES + 1);
+  localparam [1:0] FILL_DONE = 2'd3;
 
   // Count RX cycles in Gray code. The counter has no reset because the core
   // side only uses the differences of its samples.
@@ -49,25 +50,30 @@ module mto_ddmtd_rxcnt #(
     end
   end
 
+  // Difference only once the synchronizer and the previous value hold real
+  // counts, two cycles after reset
+  reg  [       1:0] fill_reg;
+  wire              prev_ok = (fill_reg == FILL_DONE);
   reg  [GRAY_W-1:0] bin_prev_reg;
-  reg               prev_ok_reg;
   reg  [       2:0] inc_reg;
   reg  [STOP_W-1:0] idle_reg;
   reg               stopped_reg;
 
   wire [GRAY_W-1:0] diff = bin_sync - bin_prev_reg;
-  wire [       2:0] inc = !prev_ok_reg ? 3'd0 : (diff > 4'd7) ? 3'd7 : diff[2:0];
+  wire [       2:0] inc = !prev_ok ? 3'd0 : (diff > 4'd7) ? 3'd7 : diff[2:0];
 
   always @(posedge clk) begin
     if (rst) begin
-      prev_ok_reg <= 1'b0;
+      fill_reg    <= 2'd0;
       inc_reg     <= 3'd0;
       idle_reg    <= {STOP_W{1'b0}};
       stopped_reg <= 1'b0;
     end else begin
-      prev_ok_reg <= 1'b1;
-      inc_reg     <= inc;
-      if (prev_ok_reg && inc == 3'd0) begin
+      if (!prev_ok) begin
+        fill_reg <= fill_reg + 2'd1;
+      end
+      inc_reg <= inc;
+      if (prev_ok && inc == 3'd0) begin
         if (idle_reg != STOP_CYCLES[STOP_W-1:0]) begin
           idle_reg <= idle_reg + 1'b1;
         end

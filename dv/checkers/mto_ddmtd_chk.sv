@@ -59,6 +59,40 @@ module mto_ddmtd_chk #(
 
 endmodule
 
+// Frequency detector checker
+
+module mto_ddmtd_fdet_chk (
+    input logic clk,
+    input logic rst,
+    input logic side_ok,
+    input logic side_fwd,
+    input logic count_out,
+    input logic hold_one,
+    input logic fdet_valid,
+    input logic in_range
+);
+
+  // A count value comes only when a verdict is applied
+  a_count_slot :
+  assert property (@(posedge clk) disable iff (rst) count_out |-> $past(hold_one))
+  else $error("fdet count value outside a verdict");
+
+  // A beat value needs a port known to run ahead of the helper
+  a_beat_side :
+  assert property (@(posedge clk) disable iff (rst) fdet_valid && !$past(
+      count_out
+  ) |-> $past(
+      side_ok && side_fwd
+  ))
+  else $error("fdet beat value without a confirmed side");
+
+  // The range needs a port known to run ahead
+  a_range_side :
+  assert property (@(posedge clk) disable iff (rst) in_range |-> $past(side_ok && side_fwd))
+  else $error("in_range without a confirmed side");
+
+endmodule
+
 bind mto_ddmtd mto_ddmtd_chk #(
     .NUM_PORTS(NUM_PORTS)
 ) u_ddmtd_chk (
@@ -93,4 +127,15 @@ bind mto_ddmtd_phase mto_ddmtd_phase_chk u_phase_chk (
     .stage_valid(stage_valid_reg),
     .m_valid    (m_valid),
     .m_ready    (m_ready)
+);
+
+bind mto_ddmtd_fdet mto_ddmtd_fdet_chk u_fdet_chk (
+    .clk       (clk),
+    .rst       (rst),
+    .side_ok   (side_ok_reg),
+    .side_fwd  (side_fwd_reg),
+    .count_out (count_out_reg),
+    .hold_one  (hold_reg == 8'd1 && !stopped),
+    .fdet_valid(fdet_valid_reg),
+    .in_range  (in_range_reg)
 );
