@@ -22,6 +22,9 @@ module tb_ddmtd;
   localparam int END14 = 520_000;
   localparam int SETTLE16 = 1_120_000;
   localparam int MAX_CYC = 1_400_000;
+  localparam int ROUNDS = 4;
+  localparam longint WIN16 = longint'(1) << 20;
+  localparam longint SWEEP_END = RST_CYC + 1 + (2 + 3 * ROUNDS) * WIN16 + 200;
   localparam int RING = 16;
   localparam longint BASE_SEC = 5;
   localparam longint BASE_NS = 999_999_400;
@@ -34,7 +37,8 @@ module tb_ddmtd;
   localparam int RUN_CYC = 455_000;
   localparam int HRST_CYC = 480_000;
   localparam int SETTLE10 = 30_000;
-  localparam int SETTLE14 = 330_000;
+  localparam int SETTLE14 = 400_000;
+  localparam int FD_SETTLE14 = 330_000;
 
   // Clocks, resets and shared inputs
   logic                        clk;
@@ -522,7 +526,7 @@ module tb_ddmtd;
         forever begin
           if (!lane_run[g]) begin
             rx_clk[g] = 1'b0;
-            while (!lane_run[g]) #(T_FS);
+            wait (lane_run[g]);
             nom_next[g] = real'($time) + real'(T_FS);
           end
           t = longint'(nom_next[g] + JITTER_FS * rnd_gauss());
@@ -545,6 +549,35 @@ module tb_ddmtd;
     end
   endgenerate
 
+  // Detector tolerance in units of 2^-N. A value issued in the slot of a
+  // window verdict comes from the RX cycle count, which is good to two
+  // cycles of the 2^(N+4)-cycle window. A beat value of a port ahead of the
+  // helper must resolve 2^-N / 16. Within 2^-N / 8 of d = -2^-N a verdict
+  // may fall either way, and a beat value then carries the alias error
+  // 2 |1 + d x 2^N|. A port certainly behind the helper gets no beat value.
+  localparam longint WIN_BASE = RST_CYC + 1;
+  localparam int SLOT_LO = 110;
+  localparam int SLOT_HI = 150;
+
+  function automatic real lane_u(int l);
+    return lane_d[l] * real'(longint'(1) << lane_n[l]);
+  endfunction
+
+  function automatic bit in_slot(int l);
+    longint pos;
+    pos = (cyc - WIN_BASE) % (longint'(1) << (lane_n[l] + 4));
+    return pos >= SLOT_LO && pos <= SLOT_HI;
+  endfunction
+
+  function automatic real fd_tol(int l, bit slot);
+    real u;
+    u = lane_u(l);
+    if (slot) return 1.0 / 8.0;
+    if (u > -0.875) return 1.0 / 16.0;
+    if (u >= -1.125) return 1.0 / 4.0;
+    return 0.0;
+  endfunction
+
   // Statistics
   real    ts_sum2    [    4];
   real    ts_max     [    4];
@@ -552,19 +585,21 @@ module tb_ddmtd;
   longint ts_in50    [    4];
   longint ts_coarse  [    4];
   longint ts_bad     [    4];
-  real    ph_sum2    [    5];
-  real    ph_max     [    5];
-  longint ph_n       [    5];
+  real    ph_sum2    [    6];
+  real    ph_max     [    6];
+  longint ph_n       [    6];
   real    fd_max     [LANES];
   longint fd_n       [LANES];
-  bit     fd_bad     [LANES];
+  longint fd_count   [LANES];
+  longint fd_bad     [LANES];
   longint settle_from[LANES];
+  longint fd_from    [LANES];
   int     stat_group [LANES];
   longint ok_lost    [LANES];
 
   function automatic int ph_group(int l);
     if (l < P10) return (cyc < A_END) ? 0 : (cyc < B_END) ? 1 : -1;
-    if (l >= L16) return 4;
+    if (l >= L16) return sweep_on ? 5 : 4;
     return (l == 4) ? 3 : 2;
   endfunction
 
@@ -602,14 +637,16 @@ module tb_ddmtd;
     end
     for (int l = 0; l < LANES; l++) begin
       if (stopped_l[l] && cyc > 1000 && (l != 3 || cyc < STOP_CYC || cyc > RUN_CYC + 10) &&
-          !(l == 3 && stop_expected))
+          !(l == 3 && stop_expected) && !(sweep_on && l < L16))
         false_stop++;
     end
     for (int l = 0; l < LANES; l++) begin
       bit settled;
-      settled = (cyc >= settle_from[l]) && lane_run[l];
+      bit ph_settled;
+      settled    = (cyc >= settle_from[l]) && lane_run[l];
+      ph_settled = settled && (!sweep_on || l < L16 || cyc >= sweep_meas_from);
       // Phase accuracy
-      if (settled && expect_in_range(l) && (cyc % 4 == 0)) begin
+      if (ph_settled && expect_in_range(l) && (cyc % 4 == 0)) begin
         int grp;
         grp = ph_group(l);
         if (!ph_ok_l[l]) begin
@@ -622,6 +659,11 @@ module tb_ddmtd;
           if (fabs(e) > lane_max[l]) lane_max[l] = fabs(e);
           ph_n[grp]++;
           if (fabs(e) > ph_max[grp]) ph_max[grp] = fabs(e);
+          if (sweep_on && l >= L16) begin
+            sw_sum2[l] += e * e;
+            sw_cnt[l]++;
+            if (fabs(e) > sw_max[l]) sw_max[l] = fabs(e);
+          end
         end
       end
       // Detector values after the long stop
@@ -629,19 +671,41 @@ module tb_ddmtd;
         e = fabs(real'($signed(fdet_l[l])) / 1099511627776.0 - lane_d[l]) *
             real'(longint'(1) << lane_n[l]);
         restart_fd_n++;
-        if (e > 1.0 / 16.0) begin
+        if (e >= fd_tol(l, in_slot(l))) begin
           restart_fd_bad++;
           $display("[%0d] lane %0d: fdet %0.1f ppm after the restart", cyc, l, real'($signed
                    (fdet_l[l])) / 1099511.627776);
         end
       end
       // Frequency detector
-      if (fdet_valid_l[l] && settled) begin
+      if (fdet_valid_l[l] && cyc >= fd_from[l] && lane_run[l]) begin
         real fd;
-        fd = real'($signed(fdet_l[l])) / 1099511627776.0;
-        e  = fabs(fd - lane_d[l]) * real'(longint'(1) << lane_n[l]);
+        bit  slot;
+        fd   = real'($signed(fdet_l[l])) / 1099511627776.0;
+        e    = fabs(fd - lane_d[l]) * real'(longint'(1) << lane_n[l]);
+        slot = in_slot(l);
         fd_n[l]++;
+        if (slot) fd_count[l]++;
         if (e > fd_max[l]) fd_max[l] = e;
+        if (e >= fd_tol(l, slot)) begin
+          fd_bad[l]++;
+          if (fd_bad[l] <= 4) begin
+            $display("[%0d] lane %0d (d=%0.3f ppm): fdet %0.4f ppm, error %0.4f x 2^-N, %s", cyc,
+                     l, lane_d[l] * 1.0e6, fd * 1.0e6, e, slot ? "verdict slot" : "beat value");
+          end
+        end
+      end
+      // Sweep bookkeeping
+      if (sweep_on && l >= L16) begin
+        if (fdet_valid_l[l] && sw_first[l] < 0) sw_first[l] = cyc - sweep_change;
+        if (fdet_valid_l[l] && cyc >= sweep_base + WIN16 + 100 && cyc < sweep_base + 2 * WIN16 + 100)
+          sw_span[l][0]++;
+        if (fdet_valid_l[l] && cyc >= sweep_base + 2 * WIN16 + 100) sw_span[l][1]++;
+        if (cyc >= sweep_meas_from && cyc < sweep_base + 3 * WIN16 && cyc % 4 == 0) begin
+          sw_range_n[l]++;
+          if (in_range_l[l] != expect_in_range(l) || ph_ok_l[l] != expect_in_range(l))
+            sw_range_bad[l]++;
+        end
       end
       // Merged timestamps
       if (mts_valid[l]) begin
@@ -728,6 +792,28 @@ module tb_ddmtd;
   longint restart_fd_n;
   longint restart_fd_bad;
 
+  // Detector sweep and tracker capture range at N=16, in rounds of three
+  // windows. The lanes change just after a window boundary. Detector values
+  // are judged in the second and third window, tracker and range status in
+  // the third.
+  localparam real SWEEP_PPM[ROUNDS][P16] = '{
+      '{-30.0, -20.0, -17.0, -15.2587890625},
+      '{-14.0, -11.8, -11.0, -8.0},
+      '{-3.0, 0.0, 5.0, 10.0},
+      '{15.0, 15.6, 20.0, 30.0}
+  };
+  bit     sweep_on = 1'b0;
+  longint sweep_base;
+  longint sweep_change;
+  longint sweep_meas_from;
+  longint sw_first        [LANES];
+  longint sw_span         [LANES] [2];
+  longint sw_range_n      [LANES];
+  longint sw_range_bad    [LANES];
+  real    sw_sum2         [LANES];
+  real    sw_max          [LANES];
+  longint sw_cnt          [LANES];
+
   // Stop detection
   longint stop_edge_fs;
   longint stop_seen_cyc;
@@ -735,13 +821,13 @@ module tb_ddmtd;
 
   longint false_stop;
   longint carries;
-  real    lane_sum2            [LANES];
-  real    lane_max             [LANES];
-  longint lane_cnt             [LANES];
+  real    lane_sum2       [LANES];
+  real    lane_max        [LANES];
+  longint lane_cnt        [LANES];
 
   // Watchdog
   initial begin
-    #(longint'(MAX_CYC + 20_000) * T_FS);
+    #((SWEEP_END + 20_000) * T_FS);
     $display("tb_ddmtd: watchdog expired at cycle %0d", cyc);
     $fatal(1, "tb_ddmtd: watchdog");
   end
@@ -751,17 +837,20 @@ module tb_ddmtd;
   endtask
 
   task automatic report_fdet(int l, string what);
-    check(!fd_bad[l] && fd_n[l] > 0 && fd_max[l] < 1.0 / 16.0, $sformatf(
-          "%s lane %0d (N=%0d, d=%0.1f ppm): fdet error max %0.5f x 2^-N over %0d values",
+    check(fd_bad[l] == 0 && fd_n[l] > 0, $sformatf(
+          "%s lane %0d (N=%0d, d=%0.1f ppm): fdet error max %0.5f x 2^-N over %0d values, %0d in verdict slots",
           what,
           l,
           lane_n[l],
           lane_d[l] * 1.0e6,
           fd_max[l],
-          fd_n[l]
+          fd_n[l],
+          fd_count[l]
           ));
-    fd_max[l] = 0.0;
-    fd_n[l]   = 0;
+    fd_max[l]   = 0.0;
+    fd_n[l]     = 0;
+    fd_count[l] = 0;
+    fd_bad[l]   = 0;
   endtask
 
   task automatic report_range(int l, string what);
@@ -846,13 +935,97 @@ module tb_ddmtd;
              restart_coarse, restart_n);
     check(
         restart_fd_n > 0 && restart_fd_bad == 0, $sformatf(
-        "fdet within 2^-N / 16 after the restart (%0d of %0d beyond)", restart_fd_bad, restart_fd_n
+        "fdet within tolerance after the restart (%0d of %0d beyond)", restart_fd_bad, restart_fd_n
         ));
     check(restart_coarse > 0 && restart_n > 20 && restart_bad == 0, $sformatf(
           "no fine merged timestamp beyond 200 ps after the restart (%0d of %0d)",
           restart_bad,
           restart_n
           ));
+  endtask
+
+
+  // Sweep the N=16 lanes from -30 to +30 ppm. The points cover the alias
+  // side behind the helper, the no-beat band around d = -2^-N, both edges
+  // of the tracker range and the FLL start points of +-20 ppm.
+  task automatic sweep();
+    sweep_on = 1'b1;
+    for (int l = 0; l < L16; l++) begin
+      lane_run[l]    = 1'b0;
+      lane_frames[l] = 1'b0;
+    end
+    for (int l = L16; l < LANES; l++) lane_frames[l] = 1'b0;
+    for (int r = 0; r < ROUNDS; r++) begin
+      sweep_base = WIN_BASE + (2 + 3 * r) * WIN16;
+      wait_cycle(sweep_base + 200);
+      for (int k = 0; k < P16; k++) begin
+        int l;
+        l = L16 + k;
+        set_lane(l, SWEEP_PPM[r][k] * 1.0e-6);
+        settle_from[l]  = sweep_base + WIN16 + 100;
+        fd_from[l]      = sweep_base + WIN16 + 100;
+        sw_first[l]     = -1;
+        sw_span[l][0]   = 0;
+        sw_span[l][1]   = 0;
+        sw_range_n[l]   = 0;
+        sw_range_bad[l] = 0;
+        sw_sum2[l]      = 0.0;
+        sw_max[l]       = 0.0;
+        sw_cnt[l]       = 0;
+        fd_max[l]       = 0.0;
+        fd_n[l]         = 0;
+        fd_count[l]     = 0;
+        fd_bad[l]       = 0;
+      end
+      sweep_change    = cyc;
+      sweep_meas_from = sweep_base + 2 * WIN16 + 20_000;
+      $display("[%0d] sweep round %0d: d = %0.2f, %0.2f, %0.2f, %0.2f ppm", cyc, r,
+               SWEEP_PPM[r][0], SWEEP_PPM[r][1], SWEEP_PPM[r][2], SWEEP_PPM[r][3]);
+      for (longint c = sweep_base + WIN16; c < sweep_base + 3 * WIN16; c += WIN16 / 2) begin
+        wait_cycle(c);
+        $display("[%0d] progress: ph_ok %b in_range %b fdet values %0d %0d %0d %0d", cyc,
+                 ph_ok_l[LANES-1:L16], in_range_l[LANES-1:L16], fd_n[L16], fd_n[L16+1],
+                 fd_n[L16+2], fd_n[L16+3]);
+      end
+      wait_cycle(sweep_base + 3 * WIN16 + 190);
+      for (int k = 0; k < P16; k++) begin
+        int l;
+        l = L16 + k;
+        check(fd_bad[l] == 0 && sw_span[l][0] > 0 && sw_span[l][1] > 0, $sformatf(
+              "N=16 sweep d=%0.2f ppm (%0.3f x 2^-N): %0d and %0d values in windows 2 and 3, %0d in verdict slots, error max %0.5f x 2^-N, first %0d cycles after the change",
+              lane_d[l] * 1.0e6,
+              lane_u(
+                  l
+              ),
+              sw_span[l][0],
+              sw_span[l][1],
+              fd_count[l],
+              fd_max[l],
+              sw_first[l]
+              ));
+        check(sw_range_n[l] > 1000 && sw_range_bad[l] == 0, $sformatf(
+              "N=16 sweep d=%0.2f ppm: in_range and ph_ok %0b in %0d of %0d samples of window 3",
+              lane_d[l] * 1.0e6,
+              expect_in_range(
+                  l
+              ),
+              sw_range_n[l] - sw_range_bad[l],
+              sw_range_n[l]
+              ));
+        if (expect_in_range(l)) begin
+          real rms;
+          rms = (sw_cnt[l] > 0) ? $sqrt(sw_sum2[l] / real'(sw_cnt[l])) : 0.0;
+          check(sw_cnt[l] > 1000 && rms < PH_RMS_PS && sw_max[l] < PH_MAX_PS, $sformatf(
+                "N=16 sweep d=%0.2f ppm: phase error rms %0.2f ps, max %0.2f ps over %0d samples of window 3",
+                lane_d[l] * 1.0e6,
+                rms,
+                sw_max[l],
+                sw_cnt[l]
+                ));
+        end
+      end
+    end
+    sweep_on = 1'b0;
   endtask
 
   // Test sequence
@@ -883,10 +1056,19 @@ module tb_ddmtd;
       tag_next[l]    = 0;
       fd_max[l]      = 0.0;
       fd_n[l]        = 0;
-      fd_bad[l]      = 1'b0;
+      fd_count[l]    = 0;
+      fd_bad[l]      = 0;
       ok_lost[l]     = 0;
       settle_from[l] = (l < P10) ? SETTLE10 : (l < L16) ? SETTLE14 : SETTLE16;
     end
+    // Judge the detector at N=14 from an earlier point than the phase,
+    // because ports near the lower range edge take longer to a valid phase.
+    // Ports behind the helper get one value per window, so watch them from
+    // before the first verdict.
+    for (int l = 0; l < LANES; l++) fd_from[l] = settle_from[l];
+    for (int l = P10; l < L16; l++) fd_from[l] = FD_SETTLE14;
+    fd_from[10] = 200_000;
+    fd_from[15] = WIN_BASE + WIN16 - 1000;
     for (int k = 0; k < 4; k++) begin
       ts_sum2[k] = 0.0;
       ts_max[k] = 0.0;
@@ -895,7 +1077,7 @@ module tb_ddmtd;
       ts_coarse[k] = 0;
       ts_bad[k] = 0;
     end
-    for (int k = 0; k < 5; k++) begin
+    for (int k = 0; k < 6; k++) begin
       ph_sum2[k] = 0.0;
       ph_max[k] = 0.0;
       ph_n[k] = 0;
@@ -968,6 +1150,7 @@ module tb_ddmtd;
     set_lane(2, 900.0e-6);
     set_lane(3, -650.0e-6);
     for (int l = 0; l < P10; l++) settle_from[l] = A_END + 20_000;
+    for (int l = 0; l < P10; l++) fd_from[l] = settle_from[l];
     for (longint c = A_END + 20_000; c < B_END; c += 50_000) begin
       wait_cycle(c);
       $display("[%0d] progress: ph_ok %b in_range %b stopped %b", cyc, ph_ok_l, in_range_l,
@@ -987,6 +1170,7 @@ module tb_ddmtd;
     set_lane(2, -1500.0e-6);
     set_lane(3, 500.0e-6);
     for (int l = 0; l < P10; l++) settle_from[l] = B_END + 40_000;
+    for (int l = 0; l < P10; l++) fd_from[l] = settle_from[l];
     wait_cycle(C_END - 100);
     for (int l = 0; l < P10; l++) report_range(l, "N=10 range");
     for (int l = 0; l < P10; l++) report_fdet(l, "N=10 range");
@@ -1067,6 +1251,10 @@ module tb_ddmtd;
     for (int l = L16; l < LANES; l++) lane_frames[l] = 1'b0;
     wait_cycle(MAX_CYC);
     report_ts(3, "N=16 ports");
+
+    // Detector sweep and tracker capture range at N=16
+    sweep();
+    report_ph(5, "N=16 sweep ports in range (d = -11, -8, -3, 0, +5, +10, +15 ppm)");
     check(carries > 20, $sformatf("merged timestamps carried into the seconds %0d times", carries));
     check(false_stop == 0, $sformatf("no running port flagged as stopped (%0d cycles)", false_stop
           ));
