@@ -834,9 +834,13 @@ first sample after it, which carries no beat period. The next ``fdet`` seeds
 the rate (rate = -d), the sample after it sets the phase once more, and from
 then on phase and rate are corrected by alpha = 2^-2 and beta = 2^-(N+4) of
 the residual. Until two samples in a row have had a small residual, every
-``fdet`` re-seeds the rate. Because the prediction uses the measured rate, the
-whole cycles that pass between samples are counted from d, so any port with d
-in range keeps a valid phase. ``ph_ok`` needs ``in_range``, two samples in a
+``fdet`` re-seeds the rate. A seed that moves the rate by 2^-(N+6) or more
+also makes the next sample set the phase again, because the phase last set
+outright was rolled forward from its edge with the old rate. Over the age of
+a sample, which at N = 16 is about the deglitch window, that error could pass
+the residual test and then disturb the rate through beta. Because the
+prediction uses the measured rate, the whole cycles that pass between samples
+are counted from d, so any port with d in range keeps a valid phase. ``ph_ok`` needs ``in_range``, two samples in a
 row whose residual is below 1/8 cycle, and no gap of more than two beat
 periods (the last one measured) without a sample.
 

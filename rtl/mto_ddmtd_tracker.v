@@ -120,6 +120,16 @@ module mto_ddmtd_tracker #(
     end
   end
 
+  // Set the phase again after a seed that moved the rate by 2^-(N+6) or
+  // more. The last outright phase was rolled forward from its edge with the
+  // old rate, so it is off by the rate step times the age of the sample.
+  // The seed is -fdet, so the step is the negated sum of fdet and the rate.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [     39:0] seed_gap = {fdet, 8'd0} + rate_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire             seed_far = seed_gap[39] ? !(&seed_gap[38:42-LOG2N]) : |seed_gap[38:42-LOG2N];
+  reg              seed_jump_reg;
+
   // Supervise the gap between samples
   reg  [PER_W-1:0] gap_reg;
   reg  [PER_W-1:0] gap_limit_reg;
@@ -181,6 +191,9 @@ module mto_ddmtd_tracker #(
         acq_next  = 1'b1;
         good_next = 2'd0;
       end
+    end else if (seed_jump_reg && good_reg != 2'd2) begin
+      acq_next  = 1'b1;
+      good_next = 2'd0;
     end
   end
 
@@ -199,6 +212,15 @@ module mto_ddmtd_tracker #(
       seeded_reg <= seeded_next;
       good_reg   <= good_next;
       sample_reg <= res_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      seed_jump_reg <= 1'b0;
+    end else begin
+      seed_jump_reg <= fdet_valid && good_reg != 2'd2 && seeded_reg && seed_far && !restart &&
+          !gap_over && !res_valid_reg;
     end
   end
 
