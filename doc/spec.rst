@@ -858,10 +858,13 @@ so the first window starts with those three cycles counted.
 
 The jitter of a sample grows as 1 / \|1 + d x 2^N\| towards the no-beat band,
 because the beat edge gets slower. With 5 ps rms jitter on the RX edges the
-unit testbench measures a tracked phase error of about 1.5 ps rms at N = 10,
-4 ps rms at d = -0.67 x 2^-N, and 1 ps rms at N = 14 and 16. Merged timestamps
-are within about 5 ps rms of the RX edge, most of which is the jitter of the
-edge itself.
+unit testbench measures a tracked phase error of about 1.5 ps rms at N = 10
+(1.7 ps at d = -0.67 x 2^-N) and 1 ps rms at N = 14 and 16, with 0.4 to 1.0
+ps rms from d = -11 to +15 ppm at N = 16. Merged timestamps are within about
+5 ps rms of the RX edge, most of which is the jitter of the edge itself. The
+same testbench sweeps d from -30 to +30 ppm at N = 16. Beat values are within
+0.008 x 2^-N of d there, and count values within 0.05 x 2^-N, including the
+no-beat point d = -2^-N itself.
 
 TOD (``mto_tod``)
 ~~~~~~~~~~~~~~~~~
