@@ -863,7 +863,7 @@ unit testbench measures a tracked phase error of about 1.5 ps rms at N = 10
 ps rms from d = -11 to +15 ppm at N = 16. Merged timestamps are within about
 5 ps rms of the RX edge, most of which is the jitter of the edge itself. The
 same testbench sweeps d from -30 to +30 ppm at N = 16. Beat values are within
-0.008 x 2^-N of d there, and count values within 0.05 x 2^-N, including the
+0.01 x 2^-N of d there, and count values within 0.05 x 2^-N, including the
 no-beat point d = -2^-N itself.
 
 TOD (``mto_tod``)
