@@ -800,7 +800,7 @@ Behind, or in the no-beat band    2^(N+4) + 130 cycles   Every 2^(N+4) cycles
 
 At N = 16 a window lasts 2.7 ms. A port at d = +20 ppm (beyond the phase
 range) is proven ahead within 0.3 ms and then gives a value every 73 us, good
-to about 10^-3 x 2^-N. A port at d = -20 ppm runs behind and gets a count
+to within 0.01 x 2^-N. A port at d = -20 ppm runs behind and gets a count
 value every 2.7 ms, good to 1.9 ppm. Outside 2^-N / 8 every value has the sign
 of d and at least three quarters of its size, so an FLL with a gain below one
 per value pulls in from both sides of the helper and across the no-beat band.
