@@ -61,6 +61,8 @@ package mto_tb_pkg;
       void'($value$plusargs("SEED=%d", seed));
       void'($value$plusargs("PRESET=%d", preset));
       void'($value$plusargs("JITTER_FS=%d", jitter_fs));
+      void'($value$plusargs("SYNC_CYCLES=%d", sync_cycles));
+      void'($value$plusargs("DREQ_CYCLES=%d", dreq_cycles));
     endfunction
   endclass
 
@@ -324,10 +326,52 @@ package mto_tb_pkg;
     endfunction
   endclass
 
+  // Faults the master applies to its next Sync or to its answer to the next Delay_Req
+  typedef enum int {
+    FAULT_NONE,
+    FAULT_LOSE_SYNC,
+    FAULT_LOSE_FUP,
+    FAULT_STALE_FUP,
+    FAULT_DUP_SYNC,
+    FAULT_DUP_FUP,
+    FAULT_DELAY_SYNC,
+    FAULT_DUP_RESP,
+    FAULT_OTHER_REQ
+  } fault_e;
+
+  // One PTP message at the slave's MDI, timed in master time at its timestamp point
+  typedef struct {
+    longint   at_fs;
+    bit       tx;
+    ptp_msg_t msg;
+  } wire_msg_t;
+
   // Plant truth shared by the plant parts and the checks
   class plant_truth;
     longint sync_arrival[int];
     longint dreq_departure[int];
+    longint sync_copies[int][$];
+    wire_msg_t wire_log[$];
+    int sync_lost;
+
+    // Note each Sync copy that reaches the slave, and take them back in order
+    function void add_sync_copy(int seq, longint at_fs);
+      longint q[$];
+      if (sync_copies.exists(seq)) q = sync_copies[seq];
+      q.push_back(at_fs);
+      sync_copies[seq] = q;
+    endfunction
+
+    function bit take_sync_copy(int seq, output longint at_fs);
+      longint q[$];
+      at_fs = 0;
+      if (!sync_copies.exists(seq)) return 0;
+      q = sync_copies[seq];
+      if (q.size() == 0) return 0;
+      at_fs = q.pop_front();
+      sync_copies[seq] = q;
+      return 1;
+    endfunction
     int sync_sent;
     int dreq_sent;
     int dreq_seen;

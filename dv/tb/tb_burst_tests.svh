@@ -110,6 +110,7 @@
   int tx_monitor_errors = 0;
   longint sweep_offset_fs = 0;
   bit apb_gap = 0;
+  bit grid_preset = 0;
 
   function automatic bit burst_test();
     return cfg.test.substr(0, 7) == "linerate" || cfg.test.substr(0, 4) == "merge";
@@ -698,6 +699,40 @@
     end
   endtask
 
+  // Step the TOD to master time from a SNAP taken at a known core edge
+  task automatic preset_exact();
+    bit [31:0] hi, lo, ns, frac;
+    longint snap_fs, amount;
+    real err_ps;
+    serve_for(64'd10_000_000_000);
+
+    // Write SNAP, noting the edge that starts the access phase
+    @(posedge clk);
+    psel <= 1;
+    penable <= 0;
+    pwrite <= 1;
+    paddr <= A_SNAP;
+    pwdata <= 1;
+    @(posedge clk);
+    penable <= 1;
+    snap_fs = longint'(clk_rise_fs) + cfg.master_t0_fs;
+    @(posedge clk);
+    psel <= 0;
+    penable <= 0;
+
+    rd(A_SNAP_SEC_HI, hi);
+    rd(A_SNAP_SEC_LO, lo);
+    rd(A_SNAP_NS, ns);
+    rd(A_SNAP_FRAC, frac);
+    amount = (snap_fs / FS_PER_NS) * 65536 + (snap_fs % FS_PER_NS) * 65536 / FS_PER_NS -
+        (longint'({hi[15:0], lo}) * 64'd1_000_000_000 + longint'(ns[29:0])) * 65536 -
+        longint'(frac[31:16]);
+    step_tod(amount);
+    serve_for(64'd20_000_000_000);
+    tod_error(err_ps);
+    note($sformatf("TOD preset from the SNAP edge, error %.1f ps", err_ps));
+  endtask
+
   // Reference port held on a core clock edge and swept across it, port 1 on its own clock
   task automatic run_merge();
     bit [31:0] c0[], c1[], sts;
@@ -842,7 +877,8 @@
 
     // Acquire the time and wait for alignment
     if (locked || merge) begin
-      if (cfg.preset) preset_time();
+      if (grid_preset) preset_exact();
+      else if (cfg.preset) preset_time();
       else acquire_time();
       start_time_loop();
       limit_fs = longint'(cfg.run_us) * 64'd1_000_000_000;
@@ -878,6 +914,14 @@
     if (c.test.substr(0, 4) == "merge") begin
       edge_fs = 0;
       void'($value$plusargs("EDGE_FS=%d", edge_fs));
+      void'($value$plusargs("GRID_PRESET=%d", grid_preset));
+
+      // Put the master's time grid on the core clock edges, which run at nominal until the
+      // PLL takes over, so that the loops start where they will settle
+      if (grid_preset) begin
+        @(posedge clk);
+        c.master_t0_fs -= (longint'(clk_rise_fs) + c.master_t0_fs) % T_FS;
+      end
       lag = (c.fiber_ms_fs + c.rx_phy_fs + c.master_t0_fs) % T_FS;
       c.master_phase_fs = ((longint'(edge_fs) - lag) % T_FS + T_FS) % T_FS;
       c.sync_cycles = 256;

@@ -48,7 +48,10 @@ module tb_top #(
   localparam bit [11:0] A_LOCK_CNT = 12'h09C;
   localparam bit [11:0] A_ALIGN_THR = 12'h0A0;
   localparam bit [11:0] A_UNALIGN_THR = 12'h0A4;
+  localparam bit [11:0] A_DLY_GATE = 12'h0A8;
+  localparam bit [11:0] A_RESEED_CNT = 12'h0B0;
   localparam bit [11:0] A_DLY_FILT = 12'h0B4;
+  localparam bit [11:0] A_EXCH_TIMEOUT = 12'h0B8;
   localparam bit [11:0] A_DGL_WIN = 12'h0BC;
   localparam bit [11:0] A_STEP_SEC_HI = 12'h0C4;
   localparam bit [11:0] A_STEP_SEC_LO = 12'h0C8;
@@ -995,6 +998,9 @@ module tb_top #(
     // Interrupt test
     if (cfg.test == "irq_sources") irq_test_run();
 
+    // Exchange fault and Delay_Req rate tests
+    if (fault_test_selected(cfg.test)) fault_test_run();
+
     // Start the frequency loop
     configure(DDMTD_LOG2N);
     commit(0);
@@ -1132,5 +1138,6 @@ module tb_top #(
   `include "tb_burst_tests.svh"
   `include "tb_reset_tests.svh"
   `include "tb_irq_tests.svh"
+  `include "tb_fault_tests.svh"
 
 endmodule
