@@ -404,30 +404,45 @@ RX path (``mto_rxts``, one per port)
 
 The RX domain passes ``s_rx_*`` to ``m_rx_*`` with a fixed latency of 2
 ``rx_clk`` cycles and drives Idle while ``rx_rst`` is high. In parallel the
-parser runs on the input word. At each SOF the RX domain writes an SFD item
-into the SFD FIFO, and at each end of frame it writes a result into the result
-FIFO. Both FIFOs are ``mto_async_fifo`` instances with four entries.
+parser runs on the input word. At the SOF of a taken frame the RX domain
+writes an SFD item into the SFD FIFO, and at its end it writes a result into
+the result FIFO. A frame that is not taken sends only its status, through the
+status FIFO. All three FIFOs are ``mto_async_fifo`` instances.
 
-=======  =====  ==========================================================
-FIFO     Width  Entry
-=======  =====  ==========================================================
-SFD      17     ``{frame[3:0], cnt_rise[5:0], cnt_fall[5:0], lane4}``
-Result   359    ``{frame[3:0], has_sof, status[2:0], event, msg[349:0]}``
-=======  =====  ==========================================================
+=======  =======  =====  ====================================================
+FIFO     Entries  Width  Entry
+=======  =======  =====  ====================================================
+SFD      4        17     ``{frame[3:0], cnt_rise[5:0], cnt_fall[5:0], lane4}``
+Result   4        358    ``{frame[3:0], status[2:0], event, msg[349:0]}``
+Status   16       4      ``{orphan, status[2:0]}``
+=======  =======  =====  ====================================================
 
-``frame`` is a 4-bit counter incremented at each SOF and cleared by
-``rx_rst``. An SOF is taken only while neither FIFO is in flush. A frame that
-starts during the flush after ``rx_rst`` gets no number and no item, and its
-result has ``has_sof`` = 0. Without this, the item of such a frame would be
-refused by the SFD FIFO while its result, written later, would get through and
-be counted as an orphan. The ``m_eof`` of a frame can come after the ``m_sof`` of the next
-one, so up to two frames are open at a time. A result takes the number of the
-oldest open frame. A third SOF closes the oldest frame without a result, so
-a frame whose end was lost cannot shift the numbering of later frames. A
-frame that ends before its SOF (in the preamble) gives a result with
-``has_sof`` = 0, which is counted by its status and takes no part in the
-pairing. The result is written one cycle after ``m_eof`` so that it never
-enters its FIFO ahead of its own item.
+``frame`` is a 4-bit counter incremented at each taken SOF and cleared by
+``rx_rst``. An SOF is taken when neither the SFD FIFO nor the result FIFO is
+in flush and the last taken SOF is at least 9 ``rx_clk`` cycles back. A frame
+that starts in the flush after ``rx_rst`` is not taken, because its item
+would be refused while its result, written later, would get through and be
+counted as an orphan. The SOFs of frames of 64 octets or more are always 9
+words apart or more, so the spacing rule only affects a frame that follows a
+runt or a frame cut short. It keeps the SFD, result and merge queues within
+the sizes they have for the minimum frame spacing.
+
+A frame ends at its first control character, and its ``m_eof`` can come after
+the ``m_sof`` of the next one, so up to three frames are open at a time (three
+only when the middle one lasts a single word). The RX domain keeps, for every
+open frame in order, whether it was taken and whether it kept the spacing. At
+``m_eof`` the oldest open frame ends. If it was taken, its result takes the
+number of the oldest open taken frame and is written one cycle after
+``m_eof``, so that it never enters its FIFO ahead of its own item. If it was
+not taken, its status is written to the status FIFO when it is BAD_FCS,
+ABORT, RUNT or MALFORMED, and an OK frame that was not taken because of the
+spacing is written with ``orphan`` set. A frame not taken during a flush and
+with status OK or NOT_PTP sends nothing.
+
+The status FIFO is read whenever no result is done and no queue entry is
+dropped in that cycle, so no counter gets two pulses at once. It can refuse a
+write only in a long run of frames of one word each, which it cannot drain
+faster than they come, and such a status is not counted.
 
 Each bit of ``gray_rise`` and ``gray_fall`` passes through its own
 ``mto_sync_bit``, which is legal because the counters are Gray coded. The
@@ -443,9 +458,10 @@ clocks slip against each other.
 The item is written at RX edge e + 2, crosses three pointer flops and is
 registered once more. With m the core cycle that contains edge e,
 ``m_sfd_valid`` is high in cycle m + 7 at the latest, or m + 8 when the first
-pointer flop resolves late. This leaves eight cycles to ``MTO_HIST_D``. At the minimum frame spacing each crossing holds at
-most two entries, and the checker asserts that neither FIFO refuses a write
-outside a flush.
+pointer flop resolves late. This leaves eight cycles to ``MTO_HIST_D``.
+Because taken SOFs are 9 cycles apart or more, the SFD and result FIFOs each
+hold at most two entries, and the checker asserts that neither refuses a
+write outside a flush.
 
 The core side pops every SFD item at once, passes it to ``mto_ddmtd`` and
 notes its lane by frame number. The latency term for both lanes
@@ -453,7 +469,9 @@ notes its lane by frame number. The latency term for both lanes
 together with ``cfg_gen``, which becomes the record's ``cfg_gen``. Each merged
 timestamp then passes three stages (select the term, add it below the second,
 wrap the nanoseconds with a carry or borrow into the seconds) into a
-four-entry queue, so the queue holds final timestamps.
+four-entry queue, so the queue holds final timestamps. ``s_mts_gen`` and
+``s_mts_pstep`` travel with the timestamp and go into ``MTO_RXR_GEN`` and
+``MTO_RXR_PSTEP`` of the record.
 
 One result at a time is held and compared with the queue head by the 4-bit
 difference ``d = frame(result) - frame(head)``:
@@ -461,7 +479,6 @@ difference ``d = frame(result) - frame(head)``:
 ==========================================  ===============================
 Condition                                   Action
 ==========================================  ===============================
-``has_sof`` = 0                             Result done, no pairing
 d = 0                                       Paired, result and head done
 d = 1 to 7 (head older)                     Head dropped as orphan
 d = 8 to 15 (head newer)                    Result dropped as orphan
@@ -493,10 +510,11 @@ Signal (core side)     Dir  Width      Meaning
 ``s_mts_valid``        in   1          Merged timestamp
 ``s_mts_ts``           in   94         TOD at the SOF edge
 ``s_mts_gen``          in   8          Generation of that TOD
+``s_mts_pstep``        in   48         Pending step that came with that TOD
 ``s_mts_coarse``       in   1          No valid phase was available
 ``s_mts_tag``          in   4          Frame number
 ``m_rec_valid``        out  1          Record to the exchange
-``m_rec``              out  462        ``MTO_RXR_*``
+``m_rec``              out  510        ``MTO_RXR_*``
 ``cfg_rx_lat``         in   32         Active ``RX_LAT``
 ``cfg_gen``            in   8          Active generation
 ``fifo_pop``           in   1          Pop the host record FIFO
@@ -507,7 +525,9 @@ Signal (core side)     Dir  Width      Meaning
 
 Bit k of ``cnt_inc`` is counter k of the per-port counter table. Bits 0 to 2
 come from the record FIFO. Bits 3 to 6 pulse when a result with that status
-is done, bit 7 with each general record and bit 8 with each orphan.
+is done or such a status is read from the status FIFO, bit 7 with each
+general record and bit 8 with each orphan, including a status read with
+``orphan`` set.
 
 TX path (``mto_txts``, one per port)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -528,12 +548,13 @@ Signal                     Dir  Width  Meaning
 ``m_tx_ctrl``              out  8      MII control to the PCS
 ``tod_la``                 in   94     TOD of the edge 12 cycles ahead
 ``tod_la_gen``             in   8      Generation of ``tod_la``
+``tod_la_pstep``           in   48     Pending step with ``tod_la``
 ``cfg_tx_lat``             in   32     Active ``TX_LAT``
 ``cfg_gen``                in   8      Active generation
 ``cfg_one_step_en``        in   1      Active ``TX_CTRL.one_step_en`` bit
 ``cfg_one_step_norec``     in   1      Active ``TX_CTRL.one_step_norec`` bit
 ``m_rec_valid``            out  1      Record to the exchange
-``m_rec``                  out  138    ``MTO_TXR_*``
+``m_rec``                  out  186    ``MTO_TXR_*``
 ``fifo_pop``               in   1      Pop the host record FIFO
 ``fifo_data``              out  123    Head entry (``MTO_HREC_*``)
 ``fifo_level``             out  7      Entries
@@ -548,18 +569,28 @@ gives ``m_sof`` in cycle c + 1 and leaves on ``m_tx_data`` in cycle c + 13,
 launched by edge c + 13. In cycle c + 1 ``tod_la`` is TOD(c + 1 + 12), the
 TOD of that launch edge, so ``MTO_TX_LA`` equals ``MTO_TX_LAT`` minus the
 parser latency. In that cycle the path captures ``tod_la``, ``tod_la_gen``,
-``cfg_gen``, ``cfg_one_step_en``, ``cfg_one_step_norec`` and the sum of
-``TX_LAT`` and the lane offset. Two stages add the sum below the second and
-wrap the nanoseconds with a carry into the seconds. The timestamp waits in one
-of two frame slots, because a frame can start before the previous one has
-ended. A third SOF reuses the oldest slot.
+``tod_la_pstep``, ``cfg_gen``, ``cfg_one_step_en``, ``cfg_one_step_norec``
+and the sum of ``TX_LAT`` and the lane offset. Two stages add the sum below
+the second and wrap the nanoseconds with a carry into the seconds. The
+timestamp waits in one of two frame slots, because a frame can start before
+the previous one has ended.
 
-In the cycle after an ``m_eof`` with status OK and an event message, the path
-emits the record (``MTO_TXR_*``, with ``gen`` from ``tod_la_gen``) to
-``mto_exch`` and pushes the host record (``MTO_HREC_*``, coarse 0) into the TX
-record FIFO. ``cnt_inc`` bits 0 to 2 are TX_SEEN, TX_DROP and TX_READ from the
-record FIFO, and bit 3 (TX_BAD) pulses once for each ``m_eof`` with status BAD_FCS,
-ABORT, RUNT or MALFORMED.
+A frame ends at its first control character, so up to three frames can be
+open at a time, and three only when the middle one lasts a single word. The
+path numbers the open frames in order and gives a frame a slot at its
+``m_sof`` when one is free, counting a slot released by an ``m_eof`` in the
+same cycle as free. A frame that finds both slots held gets none. It gives no
+record, it is never edited, and its ``m_eof`` pulses TX_BAD whatever its
+status. No slot is ever taken from an open frame, so every record carries the
+timestamp of its own frame.
+
+In the cycle after an ``m_eof`` of a frame that holds a slot, with status OK
+and an event message, the path emits the record (``MTO_TXR_*``, with ``gen``
+from ``tod_la_gen`` and ``pstep`` from ``tod_la_pstep``) to ``mto_exch`` and
+pushes the host record (``MTO_HREC_*``, coarse 0) into the TX record FIFO.
+``cnt_inc`` bits 0 to 2 are TX_SEEN, TX_DROP and TX_READ from the record
+FIFO, and bit 3 (TX_BAD) pulses once for each ``m_eof`` with status BAD_FCS,
+ABORT, RUNT or MALFORMED or of a frame without a slot.
 
 When ``cfg_one_step_norec`` was set at the SOF of an edited frame, that frame
 gives neither a record nor a host record, and it is counted in neither TX_SEEN
@@ -570,12 +601,12 @@ whose status is bad.
 One-step editing
 ^^^^^^^^^^^^^^^^
 
-A frame is edited when ``cfg_one_step_en`` was set at its SOF, the parser
-flags it with ``m_one_step`` (a PTPv2 Sync with twoStepFlag clear and a
-messageLength of at least 44, over Ethernet or IPv4 UDP) and it is long
-enough. IPv6 frames and IPv4 fragments are never edited. The edit writes the
-frame's TX timestamp, which is the same value that goes into its record, into
-these octets, offsets being from the PTP header:
+A frame is edited when it holds a slot, ``cfg_one_step_en`` was set at its
+SOF, the parser flags it with ``m_one_step`` (a PTPv2 Sync with twoStepFlag
+clear and a messageLength of at least 44, over Ethernet or IPv4 UDP) and it
+is long enough. IPv6 frames and IPv4 fragments are never edited. The edit
+writes the frame's TX timestamp, which is the same value that goes into its
+record, into these octets, offsets being from the PTP header:
 
 =================  ======  ================================================
 Field              Octets  New value
@@ -828,8 +859,9 @@ cycle k, then TOD(c) = L(c - 12), ``tod_la`` in cycle k is L(k) and
 
 The leading TOD holds 48-bit seconds, nanoseconds and a 48-bit fraction of a
 nanosecond. The arithmetic below is in 2^-48 ns, and the seconds wrap modulo
-2^48. Each cycle adds the nominal period, the rate trim, the slew share and,
-when one is due, an alignment move or a step::
+2^48. Each cycle adds the nominal period, the rate trim, the slew share (of
+the loop and of a pending step) and, when one is due, an alignment move or a
+step::
 
    L(k) = L(k-1) + T48 + trim + share + move + step
    T48  = 2 x 2^48 + MTO_T_FRAC48
@@ -863,16 +895,21 @@ Command in cycle v   First value with   Amount
                                         ``step_sec`` signed
 Slew share of        L(k + 7)           share(k), once
 cycle k
+Pending share of     L(k + 8)           pshare(k) x 2^16, once
+cycle k
 ===================  =================  =====================================
 
 The alignment move uses the same rounded period as the count, so a move of a
 whole cycle (``align_move`` = 2^32) is exactly one nominal increment. It is
 formed by a constant multiply in 16-bit pieces over four cycles.
 
-``step_valid`` comes from ``mto_regs`` in the first cycle in which ``cfg_gen``
-shows the generation of the commit. The generation travels with the leading
-TOD: ``tod_la_gen`` in cycle k is ``cfg_gen`` of cycle k - 5, so L(v + 5) is
-both the first stepped value and the first value of the new generation.
+``step_valid`` comes from ``mto_regs`` in the second cycle in which
+``cfg_gen`` shows the generation of the commit (cycle E + 2 of the epoch E
+that applies it). The generation travels with the leading TOD:
+``tod_la_gen`` in cycle k is ``cfg_gen`` of cycle k - 6, so L(v + 5) is both
+the first stepped value and the first value of the new generation. The
+generation is held back by the one cycle that ``mto_regs`` needs to form the
+pending step of the same commit (see Forming the pending step).
 ``hist_gen`` is ``tod_la_gen`` of 28 cycles earlier.
 
 Slew
@@ -894,7 +931,8 @@ C = ``SLEW_MAX`` x 2^(32-N), taken from the active ``SLEW_MAX`` of cycle k.
 Because 32 - N >= 16, C is exact and 2^N x C = ``SLEW_MAX`` x 2^32, so in any
 2^N consecutive cycles the slew moves the TOD by at most ``SLEW_MAX`` (in
 2^-16 ns). A command cycle takes no share. A step clears ``slew_rem``, but
-shares already formed still reach the TOD.
+shares already formed still reach the TOD. While a pending step drains, C is
+reduced by the pending share (see Pending step in the TOD).
 
 Residue
 ^^^^^^^
@@ -919,6 +957,9 @@ Signal             Dir  Width  Meaning
 ``hist_gen``       out  8
 ``tod_res``        out  32     Residue of the current TOD, signed
 ``slew_rem``       out  64     Remaining slew
+``pstep_rem``      out  64     Remaining pending step (``PSTEP``)
+``tod_la_pstep``   out  48     Pending step after ``tod_la``
+``hist_pstep``     out  48     Pending step after ``hist_tod``
 ``cfg_slew_max``   in   32     Active ``SLEW_MAX``
 ``cfg_gen``        in   8      Active generation
 =================  ===  =====  ==========================================
@@ -980,49 +1021,65 @@ to the servo, and the candidate channel on ``CAND_CTRL.port``, which
 qualifies a new reference for a switchover and whose offsets go only to the
 registers. Each channel takes the RX and TX records of its own port.
 
-=================  ===  =====  ============================================
-Signal             Dir  Width  Meaning
-=================  ===  =====  ============================================
-``s_rx_valid``     in   P      RX record of each port
-``s_rx_rec``       in   462P   ``MTO_RXR_*``
-``s_tx_valid``     in   P      TX record of each port
-``s_tx_rec``       in   138P   ``MTO_TXR_*``
-``cfg_*``          in          Active ``REF_PORT``, ``DOMAIN``,
-                               ``MASTER_ID``/``MASTER_PORT`` (80 bits),
-                               ``OWN_ID``, ``ASYM`` (P x 32), ``DLY_GATE``,
-                               ``OFS_GATE``, ``RESEED_CNT``, ``DLY_FILT``,
-                               ``cfg_gen``
-``cfg_cand_*``      in          Active ``CAND_CTRL``, ``CAND_MASTER_ID``
-                               and ``CAND_MASTER_PORT``
-``cfg_exch_timeout`` in  16     Active ``EXCH_TIMEOUT``
-``epoch``          in   1      Epoch pulse from the servo
-``reseed``         in   1      Pulse from the servo, re-seeds both gates of
-                               the reference channel
-``ofs_valid``      out  1      Pulse with an accepted offset
-``ofs``            out  64     Offset in 2^-16 ns, signed
-``sts_ofs``        out  64     Last accepted offset
-``sts_mpd``        out  32     ``mpd_f`` saturated to 0 to 2^32 - 1
-``sts_ofs_big``    out  1      Last Sync pair was beyond two seconds
-``sts_big_sec``    out  32     Seconds of the last big Sync pair, signed
-``sts_big_ns``     out  32     Nanoseconds of that pair, signed
-``cnt_inc``        out  10     Increment pulse of ``XCNT[k]`` on bit k
-``cand_ofs_valid`` out  1      Pulse with an accepted candidate offset
-``sts_cand_valid`` out  1      ``CAND_STS.valid``
-``sts_cand_ofs``   out  64     Last accepted candidate offset
-``sts_cand_mpd``   out  32     Candidate ``mpd_f``, saturated as ``sts_mpd``
-``sts_ref_valid``  out  1      The reference channel has an accepted offset
-                               since it last restarted
-``cand_cnt_inc``   out  10     Increment pulse of ``CXCNT[k]`` on bit k
-=================  ===  =====  ============================================
+======================  ===  =====  ==========================================
+Signal                  Dir  Width  Meaning
+======================  ===  =====  ==========================================
+``s_rx_valid``          in   P      RX record of each port
+``s_rx_rec``            in   510P   ``MTO_RXR_*``
+``s_tx_valid``          in   P      TX record of each port
+``s_tx_rec``            in   186P   ``MTO_TXR_*``
+``cfg_*``               in          Active ``REF_PORT``, ``DOMAIN``,
+                                    ``MASTER_ID``/``MASTER_PORT`` (80 bits),
+                                    ``OWN_ID``, ``ASYM`` (P x 32),
+                                    ``DLY_GATE``, ``OFS_GATE``,
+                                    ``RESEED_CNT``, ``DLY_FILT``, ``cfg_gen``
+``cfg_cand_en``         in   1      Active ``CAND_CTRL.enable``
+``cfg_cand_port``       in   3      Active ``CAND_CTRL.port``
+``cfg_cand_master_id``  in   80     Active ``CAND_MASTER_ID`` and
+                                    ``CAND_MASTER_PORT``
+``cfg_exch_timeout``    in   16     Active ``EXCH_TIMEOUT``
+``cfg_rx_lat``          in   32P    Active ``RX_LAT`` of every port
+``cfg_tx_lat``          in   32P    Active ``TX_LAT`` of every port
+``epoch``               in   1      Epoch pulse from the servo
+``reseed``              in   1      Pulse from the servo, re-seeds both gates
+                                    of the reference channel
+``ofs_valid``           out  1      Pulse with an accepted offset
+``ofs``                 out  64     Offset in 2^-16 ns, signed
+``sts_ofs``             out  64     Last accepted offset
+``sts_mpd``             out  32     ``mpd_f`` saturated to 0 to 2^32 - 1
+``sts_ofs_big``         out  1      Last Sync pair was beyond two seconds
+``sts_big_sec``         out  32     Seconds of the last big Sync pair, signed
+``sts_big_ns``          out  32     Nanoseconds of that pair, signed
+``cnt_inc``             out  10     Increment pulse of ``XCNT[k]`` on bit k
+``cand_ofs_valid``      out  1      Pulse with an accepted candidate offset
+``sts_cand_valid``      out  1      ``CAND_STS.valid``
+``sts_cand_ofs``        out  64     Last accepted candidate offset
+``sts_cand_mpd``        out  32     Candidate ``mpd_f``, saturated as
+                                    ``sts_mpd``
+``sts_ref_valid``       out  1      The reference channel has an accepted
+                                    offset since it last restarted
+``cand_cnt_inc``        out  10     Increment pulse of ``CXCNT[k]`` on bit k
+======================  ===  =====  ==========================================
 
 The rest of this section describes one channel. For the candidate channel
-read ``CAND_CTRL.port`` for ``REF_PORT`` and the candidate master identity
-for ``cfg_master_id``. The candidate channel is held cleared while
-``CAND_CTRL.enable`` is clear, and it restarts like the reference channel on
-a generation change and on a change of its port or of its enable. Its
-``reseed`` input is tied low. ``sts_cand_valid`` and ``sts_ref_valid`` clear
-when their channel restarts and set with its first accepted offset after
-that.
+read ``CAND_CTRL.port`` for ``REF_PORT`` and ``cfg_cand_master_id`` for
+``cfg_master_id``, so it takes the records and the ``ASYM`` of its own port
+and expects the requestingPortIdentity ``{OWN_ID_HI, OWN_ID_LO,
+CAND_CTRL.port + 1}``. The candidate channel uses the same domain, gate,
+filter and timeout settings as the reference channel, and its ``reseed``
+input is tied low. It restarts and follows generation changes as the
+reference channel does (see Gates), with ``CAND_CTRL.port``,
+``CAND_CTRL.enable`` and the candidate master identity in place of the
+reference's. While the enable is clear the channel restarts in every cycle, so it drops
+every record, counts nothing and sends no offset. The first records judged
+after an enable are those presented in the first cycle in which
+``cfg_cand_en`` is set.
+
+``sts_ref_valid`` and ``sts_cand_valid`` clear in the cycle after their
+channel restarts and set together with its first ``ofs_valid`` (or
+``cand_ofs_valid``) after that. ``sts_cand_ofs`` and ``sts_cand_mpd`` keep
+their values across a restart and while the channel is disabled, as
+``sts_ofs`` and ``sts_mpd`` do.
 
 Records
 ^^^^^^^
@@ -1078,8 +1135,9 @@ Follow_Up      With a held Sync of the same sequenceId, it completes a Sync
                STALE_FUP is counted and the held Sync stays.
 TX Delay_Req   An entry of the same sequenceId is overwritten with t3 = its
                timestamp, its p3 and age 0. Otherwise the record takes a
-               free entry, or, when all four are valid, the entry written
-               longest ago, which is then lost and counted as DREQ_EVICT.
+               free entry, or, when all four are valid, the entry whose
+               last write (an overwrite included) is the oldest, which is
+               then lost and counted as DREQ_EVICT.
 Delay_Resp     With a valid entry of the same sequenceId, it completes a
                delay pair with that entry's t3 and p3, t4 =
                receiveTimestamp and c_r = its correctionField, and the
@@ -1094,9 +1152,21 @@ therefore come late and in any order, and a lost one costs only its entry.
 
 At every ``epoch`` pulse the age of each valid entry increments. With
 ``EXCH_TIMEOUT`` not zero, an entry whose age reaches ``EXCH_TIMEOUT`` is
-released and counted as DREQ_EXPIRE. Increments due in the same cycle are
-emitted one per cycle, within four cycles. A restart of the channel clears
-the table without counting.
+released and counted as DREQ_EXPIRE. Expiries of the same pulse are counted
+one per cycle, within four cycles. A restart of the channel clears the table
+without counting.
+
+An epoch pulse acts on the table together with the records presented in the
+same cycle, in this order:
+
+1. The Delay_Resp is matched and releases its entry, which does not age.
+2. Every other valid entry ages and may expire.
+3. The Delay_Req finds the entries released in steps 1 and 2 free, and its
+   entry starts at age 0.
+
+An entry therefore expires at the ``EXCH_TIMEOUT``-th epoch pulse after the
+cycle in which it was written, and a Delay_Resp presented with that pulse
+still matches it.
 
 A record that completes a pair is a completing record. Completing records
 must be at least 4 cycles apart, because the filter and the gates need that
@@ -1109,8 +1179,11 @@ Each pair gives one difference ``X = A - B - C + Q`` with ``A = t2, B = t1,
 C = c_s, Q = p2`` for a Sync pair (``X = ms``) and ``A = t4, B = t3, C = c_r,
 Q = -p3`` for a delay pair (``X = sm``). Q moves each local timestamp to
 where the TOD will be once the pending step has drained, so a latency
-re-trim or a switchover does not move the offsets. Timestamps are taken as ``{sec, ns, frac}`` with ``frac =
-0`` for a wire timestamp, and every field is unsigned. With exact integers:
+re-trim or a switchover does not move the offsets. Only the p2 of the Sync
+record and the p3 of the Delay_Req are used. The pending steps carried by
+Follow_Up and Delay_Resp records are ignored. Timestamps are taken as
+``{sec, ns, frac}`` with ``frac = 0`` for a wire timestamp, and every field
+is unsigned. With exact integers:
 
 * ``dsec = A.sec - B.sec``;
 * if ``dsec < -2`` or ``dsec > 2`` the pair is big;
@@ -1136,8 +1209,7 @@ dropped. With exact integers and ``k = DLY_FILT``:
   ``mpd_f = mpd``. Both results fit in 64 bits.
 
 A Sync pair that is not big gives an offset when ``mpd_f`` has been seeded
-since the last reset, generation change or reference change. Otherwise it is
-dropped. The offset and its error against the prediction are:
+since the channel last restarted (see Gates). Otherwise it is dropped. The offset and its error against the prediction are:
 
 * ``ofs = (ms - mpd_f - ASYM[REF_PORT]) mod 2^64``, read as signed 64 bits,
   with ``ASYM`` sign-extended;
@@ -1162,36 +1234,67 @@ A seed or accepted delay sample updates ``mpd_f`` as above. A seed or
 accepted offset sets ``ofs_pred``, ``sts_ofs`` and ``ofs`` to the offset,
 pulses ``ofs_valid`` and counts OFFSETS.
 
-Reset, a generation change (``cfg_gen`` differs from its value in the previous
-cycle) and a reference change (``cfg_ref_port`` differs likewise) in cycle m
-clear the held Sync, the last sequenceId, the held Delay_Req, the latest
-``ms`` and the seeded state of ``mpd_f``, set both seed flags and clear both
-counts. Every record presented before cycle m is dropped, with its pending
-counter increments and outputs that are due after cycle m. Records presented
-in cycle m and later are judged against the new state. ``mpd_f`` and
-``ofs_pred`` keep their values, so ``sts_mpd`` and ``sts_ofs`` still show the
-last results. The ``reseed`` pulse in cycle m sets both seed flags and clears
-both counts for every decision made after cycle m. It leaves the pairing
-state and ``mpd_f`` in place.
+Reset and a change of the channel's identity restart the channel: a change in
+cycle m of ``cfg_ref_port`` (``cfg_cand_port`` or ``cfg_cand_en`` for the
+candidate channel), ``cfg_domain``, ``cfg_master_id`` (``cfg_cand_master_id``)
+or ``cfg_own_clock_id`` against its value in the previous cycle. A restart
+clears the held Sync, the last sequenceId, the Delay_Req table, the latest
+``ms`` and the seeded state of ``mpd_f``, sets both seed flags and clears both
+counts. Every record and epoch pulse presented before cycle m is dropped,
+with its pending counter increments and outputs that are due after cycle m.
+Records presented in cycle m and later are judged against the new state.
+``mpd_f`` and ``ofs_pred`` keep their values, so ``sts_mpd`` and ``sts_ofs``
+still show the last results.
+
+A generation change without a restart (``cfg_gen`` differs from its value in
+the previous cycle, and nothing above changed) keeps the channel running, so a
+gain, limit or latency commit does not interrupt the offsets. The held Sync
+and every Delay_Req entry belong to the old generation from then on: a
+Follow_Up or Delay_Resp that matches one of them releases it without a pair
+and without counting it as stale, and a held Sync of the old generation is
+discarded by the next Sync as usual. The latest ``ms`` is cleared. The seed
+flags, the counts, ``ofs_pred`` and the seeded state of ``mpd_f`` are kept,
+and ``mpd_f`` is shifted by the change of the mean path delay that the
+commit's latencies cause on the channel's port p:
+
+   mpd_f = mpd_f + floor(-(Δrx + Δtx) / 2)
+
+with Δrx and Δtx the changes of ``RX_LAT[p]`` and ``TX_LAT[p]`` (active value
+after the change minus the value before, exact, 2^-16 ns). The shift is
+applied before any delay sample of the new generation reaches the filter,
+which is always the case because such a sample needs a new Delay_Req. The
+offsets stay continuous across the change because the pending step (see
+Reconfiguration) removes the offset shift of the same commit. A change of
+``ASYM`` needs no shift, because it enters only the offset.
+
+The ``reseed`` pulse in cycle m sets both seed flags and clears both counts
+for every decision made after cycle m. It leaves the pairing state and
+``mpd_f`` in place.
 
 Timing
 ^^^^^^
 
-With the completing or counted record presented in cycle n, results appear as
-follows.
+With the completing or counted record presented in cycle n, or the epoch
+pulse in cycle n, results appear as follows. Both channels have the same
+timing.
 
-==========  ==============================================================
-Cycle       Result
-==========  ==============================================================
-n + 2       FILTERED (plus any backlog)
-n + 3       STALE_FUP, STALE_DRESP, GAP
-n + 9       ``sts_ofs_big``, ``sts_big_sec``, ``sts_big_ns``
-n + 13      DLY_OUTLIER and RESEED from the delay gate
-n + 14      ``mpd_f`` updated
-n + 15      ``sts_mpd``
-n + 15      ``ofs_valid``, ``ofs``, ``sts_ofs``, OFS_OUTLIER, OFFSETS and
-            RESEED from the offset gate
-==========  ==============================================================
+==============  ==========================================================
+Cycle           Result
+==============  ==========================================================
+n + 2           FILTERED (plus any backlog)
+n + 3           STALE_FUP, STALE_DRESP, GAP, DREQ_EVICT
+n + 3 to n + 6  DREQ_EXPIRE, one per entry that expires at the epoch pulse
+n + 9           ``sts_ofs_big``, ``sts_big_sec``, ``sts_big_ns``
+n + 13          DLY_OUTLIER and RESEED from the delay gate
+n + 14          ``mpd_f`` updated
+n + 15          ``sts_mpd``, ``sts_cand_mpd``
+n + 15          ``ofs_valid``, ``ofs``, ``sts_ofs``, ``sts_ref_valid`` set,
+                OFS_OUTLIER, OFFSETS and RESEED from the offset gate
+n + 15          ``cand_ofs_valid``, ``sts_cand_ofs``, ``sts_cand_valid`` set
+==============  ==========================================================
+
+After a restart in cycle m, ``sts_ref_valid`` or ``sts_cand_valid`` is low
+from cycle m + 1.
 
 The delay gate decides in cycle n + 12 and the offset gate in cycle n + 14,
 so a ``reseed`` pulse in cycle m applies to delay samples with n >= m - 11 and
@@ -1215,7 +1318,8 @@ uses these inputs:
 ==========================  ================================================
 Input                       Value used
 ==========================  ================================================
-Reference port              ``cfg_ref_port`` in cycle E
+Reference port              ``cfg_ref_port`` in cycle E, or in cycle E + 1
+                            for a switchover
 ``ph``, ``ph_ok``           Of the reference port in cycle E
 ``link``, ``stopped``,      Of the reference port in cycle E
 ``in_range``
@@ -1241,6 +1345,9 @@ one-cycle pulses in cycle E + 64. The latency is the same whatever the state
 and the enables. ``trim_valid`` is issued at every epoch with the trim
 register, ``slew_valid`` only when the time loop runs and ``align_valid`` only
 when the alignment runs.
+
+A ``REF_PORT`` change is a ``cfg_ref_port`` in cycle E + 1 that differs from
+the one in cycle E.
 
 The reference is usable (``ref_ok``) when ``link`` is high, ``stopped`` is
 low and ``in_range`` is high.
@@ -1283,6 +1390,9 @@ any        ``servo_en`` clear               Clear ``ffw``, ``I_f``, ``sp``,
                                             without the FFW rate limit. Go
                                             to FREE
 FREE       ``servo_en`` set                 Go to FLL
+PLL, HOLD  ``REF_PORT`` change that is not  Restart: pulse ``exch_reseed``,
+           a switchover                     go to FLL. The FFW does not
+                                            move
 FLL        not ``ref_ok``                   Hold
 FLL        new ``fdet`` with ``|fdet|`` <   Handover: ``sp`` = ``ph``,
            2^(37-N), and ``ph_ok``          ``I_f`` = ``ffw``, pulse
@@ -1421,6 +1531,14 @@ Time loop (o in 2^-16 ns)::
 ``I_t`` takes ``t_try``, except that it keeps its value when k_t < 0 and
 t_try > A_t, or k_t > 0 and t_try < -A_t.
 
+The only rounding in a phase-locked update is in ``gain()`` with a positive
+shift, which is within 1/2 LSB of the exact product. Compared with a
+floating-point loop that has the same gains, no limits and the same phase
+samples, and that starts from the same ``sp``, ``I_f`` and FFW, the FFW of
+the k-th phase-locked update after a phase step or a frequency ramp must
+therefore lie within (k + 1)/2 LSB (2^-48), as long as neither FFW limit is
+reached and ``FREQ_KP`` does not change.
+
 Gain changes
 ^^^^^^^^^^^^
 
@@ -1499,6 +1617,7 @@ Signal               Width  Value
 ``sts_trim``         40     ``trim``
 ``sts_phase_err``    32     e of the last phase-locked update
 ``sts_residue``      32     r of the last epoch
+``sts_switchover``   1      Pulse in cycle E + 64 of a switchover update
 ===================  =====  ===============================================
 
 FFW output
@@ -1536,26 +1655,41 @@ the TOD still to come. From cycle k to k + 1, with the first matching row:
 =====================  ==========================================  ==========
 Condition in k         ``pstep_rem`` in k + 1                      pshare(k + 1)
 =====================  ==========================================  ==========
-``step_valid`` and     sat64(``pstep_add``)                        0
-``pstep_valid``
-``step_valid``         0                                           0
 ``pstep_valid``        sat64(pstep_rem + ``pstep_add``)            0
+``step_valid``         pstep_rem                                   0
 otherwise              pstep_rem - pshare(k + 1)                   clamp(pstep_rem, Cp)
 =====================  ==========================================  ==========
 
-Cp = max(1, floor(``SLEW_MAX`` x 2^(15-N))) in 2^-32 ns, which is at most
-half of the per-cycle slew limit C. pshare(k) x 2^16 joins the loop's slew
-share in the increment of the same leading value, and the loop's share is
-limited to C - |pshare(k) x 2^16| in that cycle, so the two together never
-move the TOD by more than ``SLEW_MAX`` in any 2^N consecutive cycles. The
-loop keeps at least half of its budget while a pending step drains.
+Cp = max(1, floor(``SLEW_MAX`` x 2^(15-N))) in 2^-32 ns, with ``SLEW_MAX``
+of cycle k. Cp x 2^16 is half of the per-cycle slew limit C (rounded down at
+N = 16), except for ``SLEW_MAX`` = 1 at N = 16, where it equals C.
+
+pshare(k) reaches the same leading value as the loop's share of cycle k + 1
+(see Commands), and that loop share is limited to C - \|pshare(k) x 2^16\|,
+with C of cycle k, or to zero when this is negative. The two together
+therefore never move the TOD by more than ``SLEW_MAX`` in any 2^N consecutive
+cycles, and the loop keeps at least C - Cp x 2^16 while a pending step drains.
+The pending share joins one cycle after a loop share formed in the same cycle,
+so that the loop's limit comes from a register. For the same reason a pending
+share formed in the cycle before ``SLEW_MAX`` is lowered still uses the old
+Cp, and in the windows that contain the change the larger of the two values is
+the bound.
+
+A step leaves the pending step in place. Firmware forms a step from
+``OFFSET``, which already excludes the pending step, so the pending step is
+still owed after the step.
 
 ``pstep_valid`` comes from ``mto_regs`` in the same cycle as ``step_valid``
-would (the first cycle in which ``cfg_gen`` shows the generation of the
-commit), and the first leading value of the new generation is the first one
-after the new ``pstep_rem``. ``tod_la_pstep`` in cycle k is floor(pstep_rem
-/ 2^16) (2^-16 ns, 48 bits signed, saturated) after L(k) is formed, that is
-the movement still to come after the leading value of cycle k.
+would (cycle E + 2). ``tod_la_pstep`` in cycle k is floor(P(k) / 2^16), saturated to
+48 bits signed (2^-16 ns), with
+
+   P(k) = pstep_rem(k - 4) + pshare(k - 7) + pshare(k - 6) + pshare(k - 5)
+   + pshare(k - 4)
+
+P(k) is the movement still to come after L(k), with every command up to cycle
+k - 5 included. A step in cycle k - 5 is the last one that reaches L(k), so
+with ``pstep_valid`` in cycle v, L(v + 5) is both the first value of the new
+generation and the first whose pending step includes ``pstep_add``.
 ``hist_pstep`` is ``tod_la_pstep`` of 28 cycles earlier, so it belongs to
 ``hist_tod``.
 
@@ -1579,45 +1713,97 @@ changes of ``RX_LAT[r]``, ``TX_LAT[r]`` and ``ASYM[r]`` (new minus old, exact,
 
    s = floor((Δtx - Δrx) / 2) - Δa
 
-and the TOD must move by -s to follow it.
+and the TOD must move by -s to follow it. Because the exchange rounds the
+mean path delay down, an offset after the change can still differ by one LSB
+(2^-16 ns) from the one before it when Δrx + Δtx is odd, depending on the
+parity of each sample.
 
 ==========================================  =================================
 Commit                                      ``pstep_add`` (2^-32 ns)
 ==========================================  =================================
 ``REF_PORT`` unchanged                      -s x 2^16
-``REF_PORT`` changed, qualified switchover  -(s + o_c - o_r) x 2^16
+``REF_PORT`` changed, qualified switchover  sat64(-(s + o_c - o_r) x 2^16)
 ``REF_PORT`` changed, not qualified         none (``pstep_valid`` stays low)
 ==========================================  =================================
 
-``pstep_valid`` is raised only when the amount is not zero. A switchover is
-qualified when, in cycle E, the old active ``CAND_CTRL.enable`` is set, the
-old active ``CAND_CTRL.port`` equals the new ``REF_PORT``, the candidate
-channel has an accepted offset since it last restarted (``CAND_STS.valid``),
-and the reference channel has one too. o_c and o_r are the last accepted
-offsets of the candidate channel and of the reference channel in cycle E
-(``CAND_OFS`` and ``OFFSET``). ``commit_handover`` is a pulse with
-``commit_applied`` for a qualified switchover.
+A switchover is qualified when, in cycle E, the old active
+``CAND_CTRL.enable`` is set, the old active ``CAND_CTRL.port`` equals the new
+``REF_PORT``, the new ``MASTER_ID`` and ``MASTER_PORT`` equal the old active
+``CAND_MASTER_ID`` and ``CAND_MASTER_PORT`` (the offset was measured against
+that master), ``PORT_STS.phase_ok`` of the new ``REF_PORT`` is set, the
+candidate channel has an accepted offset since it last
+restarted (``sts_cand_valid``), and the reference channel has one too
+(``sts_ref_valid``). o_c and o_r are the last accepted offsets of the
+candidate channel and of the reference channel in cycle E (``sts_cand_ofs``
+and ``sts_ofs``). With ``REF_PORT`` unchanged, \|s\| is below 2^34, so the
+amount always fits in 64 bits.
+
+``commit_handover`` is a pulse in cycle E + 1, with ``commit_applied``, for
+every qualified switchover, even when its amount is zero. ``pstep_valid`` is
+a pulse in cycle E + 2, one cycle after ``commit_applied``, with
+``pstep_add`` in the same cycle, and it is raised only when the amount is not
+zero. ``step_valid`` of a commit that carries ``COMMIT.step`` comes in the
+same cycle, and the TOD holds the generation back by one cycle to match, so
+the first leading value of the new generation has the step, the new pending
+step and the new latencies together.
+
+The amount is pipelined as follows:
+
+==============  ===========================================================
+Cycle           Work
+==============  ===========================================================
+Every cycle,    Δrx, Δtx and Δa of the shadow ``REF_PORT`` against the next
+first stage     value of the active bank
+Every cycle,    -2s = 2Δa - Δtx + Δrx + d0, with d0 the low bit of
+second stage    Δtx - Δrx, so that -s is exact after one arithmetic shift
+E               Qualification and ``commit_handover`` from the flags. The
+                sum o_r - o_c - s in carry-save form and its low 33 bits,
+                with both offsets taken as zero when ``REF_PORT`` is
+                unchanged
+E + 1           High 33 bits, saturation and the zero test
+==============  ===========================================================
+
+The free-running stages hold the amount of cycle E because their inputs do
+not move in the two cycles before an apply. A shadow write and the commit
+request after it are two cycles apart, the request is accepted at least one
+cycle before its epoch, and two applies are at least two cycles apart. The
+bound checker asserts this. The 66-bit sum is split across cycles E and
+E + 1 because in one cycle, with the saturation behind it, it leaves too
+little of the 2.56 ns cycle for a path that starts in ``mto_exch``.
 
 Switchover
 ^^^^^^^^^^
 
 You qualify a new reference on the candidate channel while the servo follows
 the old one, and then commit ``REF_PORT`` (with ``MASTER_ID`` and
-``MASTER_PORT`` of the new master) in one commit. At the commit epoch the
-servo rebases the phase setpoint so that the phase error and the FFW hold:
+``MASTER_PORT`` of the new master) in one commit. An update is a switchover
+when ``servo_en`` is set, the update starts in PLL and ``commit_handover`` is
+high in cycle E + 1. Before the phase error is formed, the servo rebases the
+phase setpoint so that the phase error and the FFW hold:
 
    sp = (sp + ph[r] - ph[r_old]) mod 2^32
 
-with both phases of cycle E. This replaces nothing else in the update: the
-state stays PLL, ``locked`` and ``aligned`` keep their values, ``exch_reseed``
-is not pulsed, and the update then runs as usual on port r. The status
-output ``sts_switchover`` pulses in cycle E + 64 and sets
-``IRQ_STATUS.switchover``. The reference channel restarts on the new port
-(see Gates) and the offset difference is removed by the pending step.
+Both phases are those of cycle E, r is ``cfg_ref_port`` in cycle E + 1 and
+r_old the one in cycle E. When ``ph_ok`` of r_old is low in cycle E, its
+phase is not trusted and the rebase keeps the error of the last phase-locked
+update instead (sp = (ph[r] + ``e_p``) mod 2^32). ``mto_regs`` qualifies a
+switchover only with ``ph_ok`` of r high in cycle E. The update then runs as usual on port r, so it
+takes ``ph``, ``ph_ok``, ``link``, ``stopped``, ``in_range`` and the phase
+sample flag of port r. e equals the error against r_old, the alignment adds
+to the rebased ``sp``, and a holdover entry or a hold keeps the rebased
+``sp``. The switchover itself changes nothing else: the state stays PLL unless
+the usual rules leave it, ``locked``, ``aligned`` and the gap counts are not
+cleared, and ``exch_reseed`` is not pulsed. ``sts_switchover`` pulses in
+cycle E + 64 and sets ``IRQ_STATUS.switchover``. The reference channel
+restarts on the new port (see Gates) and the offset difference is removed by
+the pending step.
 
-A ``REF_PORT`` change that is not a qualified switchover restarts
-acquisition: an update in PLL or HOLD goes to FLL as a holdover exit does,
-with the FFW, ``I_f`` and ``I_t`` unchanged, and pulses ``exch_reseed``.
+``commit_handover`` has no effect on an update that starts in FREE, FLL or
+HOLD. A ``REF_PORT`` change that is not a switchover restarts acquisition, as
+in the States table. An update in PLL or HOLD goes to FLL as a holdover exit
+does, with the FFW, ``I_f`` and ``I_t`` unchanged, and pulses
+``exch_reseed``. An update in FLL still uses the old port, and the port of
+cycle E + 1 is used from the next epoch on.
 
 Merge windows and the SDC
 ^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1632,10 +1818,12 @@ Registers and commit
 
 ``mto_regs`` is the APB4 completer and holds the shadow and active banks, the
 commit control, the TOD snapshot, the saturating counters and the interrupt
-status. The register
-map is ``registers.csv``. The active bank leaves the unit as named ``cfg_*``
-signals with the widths of their fields. ``mto_regs`` also drives ``cfg_gen``
-(the low 8 bits of ``GEN``), ``step_valid`` and the step amount.
+status. The register map is ``registers.csv``. The active bank leaves the
+unit as named ``cfg_*`` signals with the widths of their fields, including
+``cfg_cand_en``, ``cfg_cand_port`` and ``cfg_cand_master_id`` (80 bits, as
+``cfg_master_id``). ``mto_regs`` also drives ``cfg_gen`` (the low 8 bits of
+``GEN``), ``step_valid`` and the step amount, and forms the pending step of
+each commit (``mto_regs_pstep``).
 
 ======================  ====  ==========  ======================================
 Signal                  Dir   Width       Meaning
@@ -1650,13 +1838,32 @@ Signal                  Dir   Width       Meaning
 ``step_sec``            out   48          Step seconds, signed
 ``step_ns``             out   30          Step nanoseconds
 ``step_frac``           out   16          Step fraction in 2^-16 ns
+``commit_handover``     out   1           Pulse with ``commit_applied`` for
+                                          a qualified switchover
+``pstep_valid``         out   1           Pending step, in cycle E + 2 of
+                                          the commit epoch E
+``pstep_add``           out   64          Pending step amount in 2^-32 ns,
+                                          signed
 ``tod_*``               in    48, 30, 32  Current TOD for ``SNAP``
 ``sts_*``               in    various     Status register sources
 ``sts_ffw_wait``        in    1           ``m_ffw_valid`` high and
                                           ``m_ffw_ready`` low, driven in
                                           ``mto_top``
+``sts_ofs``             in    64          Reference channel's last accepted
+                                          offset (also o_r)
+``sts_cand_valid``,     in    1           The candidate and the reference
+``sts_ref_valid``                         channel have an accepted offset
+``sts_cand_ofs``        in    64          Candidate channel's last accepted
+                                          offset (o_c)
+``sts_cand_mpd``        in    32          For ``CAND_MPD``
+``pstep_rem``           in    64          Pending step still to come, for
+                                          ``PSTEP_HI`` and ``PSTEP_LO``
+``sts_switchover``      in    1           Pulse from the servo, sets
+                                          ``IRQ_STATUS.switchover``
 ``cnt_inc_port``        in    16 x P      Per-port counter increments
-``cnt_inc_exch``        in    8           Exchange counter increments
+``cnt_inc_exch``        in    10          Exchange counter increments
+``cand_cnt_inc``        in    10          Candidate channel counter
+                                          increments
 ``rx_fifo_data``        in    123 x P     RX record FIFO head (``MTO_HREC_*``)
 ``rx_fifo_level``       in    7 x P       RX record FIFO level
 ``rx_fifo_pop``         out   P           Pop the RX record FIFO
@@ -1713,20 +1920,38 @@ Cycle      Effect
 e          The old active bank and generation are still seen
 e + 1      New active bank, ``cfg_gen`` and ``GEN`` incremented,
            ``commit_applied`` high for one cycle, ``pending`` clear and
-           ``applied`` set. ``step_valid`` is high for this cycle when
-           ``COMMIT.step`` was set.
+           ``applied`` set. ``commit_handover`` is high for this cycle
+           for a qualified switchover.
+e + 2      ``step_valid`` when ``COMMIT.step`` was set, and
+           ``pstep_valid`` and ``pstep_add`` when the commit has a
+           pending step (see Forming the pending step)
 =========  ==============================================================
 
 ``step_sec``, ``step_ns`` and ``step_frac`` hold the active ``STEP_*``
 values at all times, so you only sample them with ``step_valid``.
 
+Both banks reset to the reset column of the table. ``DGL_WIN`` resets to
+2^(N-6) of the built N, which is the window the closed-loop tests program,
+so every build works from reset:
+
+=====  ====  ====  ====  ====  ====  ====  ====
+N      10    11    12    13    14    15    16
+=====  ====  ====  ====  ====  ====  ====  ====
+Reset  16    32    64    128   256   512   1024
+=====  ====  ====  ====  ====  ====  ====  ====
+
 Status, snapshot and interrupt
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The status registers (``SERVO_STS`` to ``BIG_OFS_NS``, ``PORT_STS``,
-``FDET``) read the ``sts_*`` inputs as they are in the setup cycle. A
-``SNAP.capture`` write copies ``tod_sec``, ``tod_ns`` and ``tod_frac`` in its
-access cycle, which is the TOD before any step applied in that cycle.
+The status registers (``SERVO_STS`` to ``CAND_MPD``, ``PORT_STS``,
+``FDET``, ``PSTEP_HI`` and ``PSTEP_LO``) read their inputs as they are in the
+setup cycle. ``CAND_STS.valid`` is ``sts_cand_valid``. ``CAND_STS.count`` is
+kept in ``mto_regs_cnt``. It increments, saturating at 255, in every cycle in
+which ``cand_cnt_inc`` bit 7 (OFFSETS) is high, and clears in every other
+cycle in which ``sts_cand_valid`` is low, so it counts the accepted candidate
+offsets since the channel last restarted. A ``SNAP.capture`` write copies
+``tod_sec``, ``tod_ns`` and ``tod_frac`` in its access cycle, which is the
+TOD before any step applied in that cycle.
 
 The interrupt status is kept in ``mto_regs_irq``. Its sources are taken
 without a register stage from these signals:
@@ -1738,6 +1963,7 @@ Status bits                Source
 ``holdover_exit``          ``sts_servo_state`` == 3, each against its own
                            copy from the previous cycle. The copies reset
                            to zero, which is the reset state of the servo
+``switchover``             ``sts_switchover``
 ``commit_applied``         ``epoch`` with ``COMMIT_STS.pending`` set
 ``commit_refused``         A commit request with the registered range check
                            failing
@@ -1754,17 +1980,18 @@ Status bits                Source
 Each status register takes ``(status & ~clear) | set`` at every edge, where
 clear holds the written ones of a status write in its access phase. ``irq``
 is the OR of status and enable over both pairs of registers, registered once.
-The switchover source is tied low until that feature is added.
 
 Counters
 ^^^^^^^^
 
-Each counter increments by one for every cycle in which its ``cnt_inc_port``
-or ``cnt_inc_exch`` bit is high, and stays at 0xFFFFFFFF once there. Port p
-uses bits ``cnt_inc_port[16*p+k]`` for k = 0 to 12 (see the counter table in
-``interface.rst``). Slots 13 to 15 of every port have no counter, read as zero
-without an error, and ignore their increment bits, so you can read a port's
-block of 16 words in one sweep. They are read-only like the other counters.
+Each counter increments by one for every cycle in which its ``cnt_inc_port``,
+``cnt_inc_exch`` or ``cand_cnt_inc`` bit is high, and stays at 0xFFFFFFFF
+once there. Port p uses bits ``cnt_inc_port[16*p+k]`` for k = 0 to 12 (see
+the counter table in ``interface.rst``), ``XCNT[k]`` uses ``cnt_inc_exch[k]``
+and ``CXCNT[k]`` uses ``cand_cnt_inc[k]``, for k = 0 to 9. Slots 13 to 15 of
+every port have no counter, read as zero without an error, and ignore their
+increment bits, so you can read a port's block of 16 words in one sweep. They
+are read-only like the other counters.
 
 Record windows
 ^^^^^^^^^^^^^^
@@ -1791,3 +2018,10 @@ following from the repository root and commit the three files with it::
 
 Shadow registers must stay contiguous, one block of global registers and one
 block per port, because the generator lays the banks out by word.
+
+A reset value can be an expression of the parameters with ``+``, ``-``,
+``*``, ``^`` (power) and parentheses, such as ``2^(DDMTD_LOG2N-6)`` for
+``DGL_WIN``. The Verilog map evaluates it with the parameters of the
+instance, and the C header gives it as a macro of the parameter
+(``MTO_DGL_WIN_WIN_RESET(n)``, with n = N). The generator stops when the
+value does not fit the field or its range for a legal parameter value.
