@@ -709,28 +709,71 @@ Test                Simulated  Wall   Result
                                       ``stale_dresp`` was raised.
 ==================  =========  =====  ========================================
 
+Reconfiguration units
+---------------------
+
+The pending step, the Delay_Req table, the candidate channel, the switchover
+and the generation change without a restart are checked in the unit
+testbenches below against the testbench's own model of the specification or
+the reference model. The figures are the last runs of each target.
+
+=====================  ========================================================
+Target                 What it checks
+=====================  ========================================================
+``unit-tod``           ``pstep_rem``, ``tod_la_pstep`` and ``hist_pstep``
+                       exactly against a model of the pending-step rules,
+                       draining at Cp, the loop share limited by the pending
+                       share, a step keeping the pending step, saturated
+                       exports, seconds rollovers during a drain, and the
+                       per-epoch slew bound. 719,967 checks.
+``unit-regs``          The pending-step amount of every kind of commit
+                       against a 128-bit model of the rule, the qualification
+                       of a switchover (each missing condition, another
+                       master, no valid phase on the new port),
+                       ``commit_handover``, the new registers and counters,
+                       and ``DGL_WIN``'s reset at N = 10, 14 and 16.
+``unit-exch``          The Delay_Req table with answers out of order, late,
+                       duplicated and lost, eviction and expiry, the pending
+                       steps removed from t2 and t3, both channels on their
+                       own ports, generation changes between a Sync and its
+                       Follow_Up and between a Delay_Req and its Delay_Resp,
+                       and the delay filter shift of a latency commit.
+``unit-exchm``         Random record streams with the same faults, random
+                       commits with latency and identity changes, compared
+                       every cycle with the reference model (335 checks, 24
+                       seeds of 100,000 cycles).
+``unit-servo``         The switchover rebase, the restart of acquisition on
+                       an unqualified port change from PLL and from
+                       holdover, compared bit-exactly with the model.
+``unit-txts``,         Random malformed MII streams (runts, frames without a
+``unit-rxts``          terminate, back-to-back SOFs, error characters), with
+                       every record checked against its own frame's TOD and
+                       pending step and the counters balanced.
+=====================  ========================================================
+
+The switchover rebase when the old port has no valid phase is in the model
+and the RTL but has no directed test.
+
 Planned tests
 -------------
 
-These cases from the design review have their rule in the specification but
-no test yet, because the feature or the run is not available.
+These cases have their rule in the specification but no test yet.
 
 =====================================  =========================================
 Case                                   Planned test
 =====================================  =========================================
-Known step from a latency or           A 100 ns RX latency commit while locked,
-asymmetry re-trim, with a Sync whose   with Syncs timed so that t2 is taken
-Follow_Up arrives after the slew ends  mid-slew and its Follow_Up after it. The
-                                       time loop error must be zero.
 Gray counter copy delays               Timing of both copies against the
                                        sampler paths at both corners after
                                        clock tree synthesis and hold repair.
 Ports in the no-beat band              A port at d = -2^-N at N = 16, whose
                                        records must be flagged coarse and
                                        never be wrong without the flag.
-Candidate channel                      A switchover in which the candidate
+Switchover at the top level            A switchover in which the candidate
                                        qualifies with its own Delay_Req and
-                                       Delay_Resp.
+                                       Delay_Resp on a second master link.
+Latency re-trim at the top level       A 20 ns RX latency commit while
+                                       locked, with the offsets, the lock
+                                       and the drain of ``PSTEP`` checked.
 =====================================  =========================================
 
 Mutation testing
@@ -739,8 +782,9 @@ Mutation testing
 Mutation testing measures whether the unit testbenches notice real faults in
 the RTL. A mutant is a deliberate one-line fault. It is applied to a copy of
 the tree under ``build/mutants`` and never to ``rtl/``. The table
-``dv/mutants/mutants.csv`` holds 30 mutants, 15 on control lines and 15 on
-data lines. The table is committed before any mutant is run, and the runs
+``dv/mutants/mutants.csv`` holds 30 live mutants, 15 on control lines and 15
+on data lines. A row whose line has left the RTL is marked ``gone`` and stays
+in the table, and a later draw adds rows until 30 are live again. The table is committed before any mutant is run, and the runs
 fill in only its ``result`` column.
 
 Drawing mutants

@@ -34,11 +34,19 @@ checkers are SystemVerilog.
   Gray core-cycle counters, TX timestamps from the TOD lookahead, lane and PHY
   latency correction, record FIFOs with conservation counters.
 - Exchange of Sync/Follow_Up (two-step) or one-step Sync with
-  Delay_Req/Delay_Resp, filtering by domain, identity and generation, outlier
-  gates with seeding and re-seeding.
+  Delay_Req/Delay_Resp, a table of four outstanding Delay_Reqs answered in
+  any order, filtering by domain, identity and generation, outlier gates with
+  seeding and re-seeding, and a candidate channel that qualifies a second
+  reference on its own port.
 - Servo: FLL acquisition, phase lock, alignment of the TOD to the clock grid,
-  time loop with slew and rate trim, lock and aligned status, FFW valid/ready.
-- TOD with rate trim, bounded slew, commanded step, PPS and a periodic output.
+  time loop with slew and rate trim, lock and aligned status, holdover,
+  bumpless gain change, switchover to a qualified candidate, FFW valid/ready.
+- Reconfiguration while locked: a latency or asymmetry re-trim, or a
+  switchover, becomes a pending step that the TOD drains at part of the slew
+  limit while every timestamp carries the part still to come, so the offsets
+  stay continuous.
+- TOD with rate trim, bounded slew, pending step, commanded step, PPS and a
+  periodic output.
 - APB4 registers with shadow and active banks, one commit per epoch, range
   checks, interrupts, and a generated C header (`sw/mto_regs.h`).
 
@@ -64,11 +72,11 @@ checkers are SystemVerilog.
 | `make top-<test>` | one closed-loop test from `dv/tests/ci_tests.txt` |
 | `make regs` | regenerates the register files from `doc/registers.csv` |
 | `make pcap-check` | writes the one-step frames of `unit-txts` to a pcap file and compares tshark's decode with the model |
-| `make mutants` | runs the 30 mutants of `dv/mutants/mutants.csv` on copies under `build/mutants` |
+| `make mutants` | runs the mutants of `dv/mutants/mutants.csv` (30 whose line is still in the RTL) on copies under `build/mutants` |
 | `make long` | parameter-range and resolution runs of `dv/tests/long_tests.txt`, outside CI |
 | `make synth` | ORFS synthesis for ASAP7 and OpenSTA timing at both corners, outside CI |
 
-`.ci/run` installs tshark if needed and runs `make lint`, `make test`, `make elab`, `make pcap-check` and `make mutants`.
+`.ci/run` installs tshark if needed and runs `make lint` and `make elab`, then `make test` and `make mutants` side by side, then `make pcap-check`.
 
 ## Measured results
 
