@@ -1464,7 +1464,7 @@ FREE       ``servo_en`` set                 Go to FLL
 PLL, HOLD  ``REF_PORT`` change that is not  Restart: pulse ``exch_reseed``,
            a switchover                     go to FLL. The FFW does not
                                             move
-FLL        not ``ref_ok``                   Hold
+FLL        ``link`` low or ``stopped``      Hold
 FLL        new ``fdet`` with ``|fdet|`` <   Handover: ``sp`` = ``ph``,
            2^(37-N), and ``ph_ok``          ``I_f`` = ``ffw``, pulse
                                             ``exch_reseed``, go to PLL. The
@@ -1482,7 +1482,9 @@ HOLD       ``ref_ok`` and ``ph_ok``         Exit: pulse ``exch_reseed``, go
 HOLD       otherwise                        Holdover move
 =========  ===============================  ===============================
 
-A hold leaves every loop register and the FFW unchanged. Every update other
+The FLL needs only a running link, not ``in_range``, because at N = 16 a
+20 ppm oscillator offset lies outside the DDMTD range and pull-in starts
+there. A hold leaves every loop register and the FFW unchanged. Every update other
 than a phase-locked update clears ``locked``, ``aligned``, ``lock_cnt`` and
 ``algn_cnt``. ``o_last`` takes o at every epoch that has a new offset,
 whatever the state.

@@ -142,6 +142,7 @@ module mto_servo #(
   wire              smp_ph_ok_old;
   wire              smp_ph_ok;
   wire              smp_ref_ok;
+  wire              smp_link_ok;
   wire [      31:0] smp_res;
   wire [FDET_W-1:0] smp_fdet;
   wire              smp_fdet_new;
@@ -179,6 +180,7 @@ module mto_servo #(
       .smp_ph_ok_old   (smp_ph_ok_old),
       .smp_ph_ok       (smp_ph_ok),
       .smp_ref_ok      (smp_ref_ok),
+      .smp_link_ok     (smp_link_ok),
       .smp_res         (smp_res),
       .smp_fdet        (smp_fdet),
       .smp_fdet_new    (smp_fdet_new),
@@ -514,7 +516,8 @@ module mto_servo #(
   wire servo_on = cfg_servo_en;
   wire go_free = !servo_on;
   wire go_fll = servo_on && (state_reg == ST_FREE);
-  wire fll_ready = smp_ref_ok && smp_fdet_new;
+  // The FLL pulls in from outside the DDMTD range, so it needs only a running link
+  wire fll_ready = smp_link_ok && smp_fdet_new;
   wire handover = servo_on && (state_reg == ST_FLL) && fll_ready && fdet_small_reg && smp_ph_ok;
   wire fll_update = servo_on && (state_reg == ST_FLL) && fll_ready && !handover;
   wire restart = servo_on && (pll_mode || hold_mode) && ref_change && !switchover;

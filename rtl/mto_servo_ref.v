@@ -33,6 +33,7 @@ module mto_servo_ref #(
     output wire                   smp_ph_ok_old,
     output wire                   smp_ph_ok,
     output wire                   smp_ref_ok,
+    output wire                   smp_link_ok,
     output wire [           31:0] smp_res,
     output wire [`MTO_FDET_W-1:0] smp_fdet,
     output wire                   smp_fdet_new,
@@ -64,6 +65,7 @@ module mto_servo_ref #(
   wire [FDET_W-1:0] ref_fdet = fdet[FDET_W*ref_port+:FDET_W];
   wire ref_fdet_valid = fdet_valid[ref_port];
   wire [P-1:0] usable = link & ~stopped & in_range;
+  wire [P-1:0] linked = link & ~stopped;
 
   // ------------------------------------------------------------------
   // Newest fdet and offset, and the phase samples of every port, in the epoch
@@ -105,6 +107,7 @@ module mto_servo_ref #(
   reg [P*PH_W-1:0] smp_ph_reg;
   reg [     P-1:0] smp_ph_ok_reg;
   reg [     P-1:0] smp_usable_reg;
+  reg [     P-1:0] smp_linked_reg;
   reg [     P-1:0] smp_ph_seen_reg;
   reg [      31:0] smp_res_reg;
   reg [FDET_W-1:0] smp_fdet_reg;
@@ -119,6 +122,7 @@ module mto_servo_ref #(
       smp_ph_reg       <= {(P * PH_W) {1'b0}};
       smp_ph_ok_reg    <= {P{1'b0}};
       smp_usable_reg   <= {P{1'b0}};
+      smp_linked_reg   <= {P{1'b0}};
       smp_ph_seen_reg  <= {P{1'b0}};
       smp_res_reg      <= 32'd0;
       smp_fdet_reg     <= {FDET_W{1'b0}};
@@ -131,6 +135,7 @@ module mto_servo_ref #(
       smp_ph_reg       <= ph;
       smp_ph_ok_reg    <= ph_ok;
       smp_usable_reg   <= usable;
+      smp_linked_reg   <= linked;
       smp_ph_seen_reg  <= ph_seen_reg | ph_sample;
       smp_res_reg      <= tod_res;
       smp_fdet_reg     <= ref_fdet_valid ? ref_fdet : fdet_hold_reg;
@@ -151,6 +156,7 @@ module mto_servo_ref #(
   assign smp_ph_ok    = smp_ph_ok_reg[judge_port];
   assign smp_ph_ok_old = smp_ph_ok_reg[smp_port_reg];
   assign smp_ref_ok   = smp_usable_reg[judge_port];
+  assign smp_link_ok  = smp_linked_reg[judge_port];
   assign smp_res      = smp_res_reg;
   assign smp_fdet     = smp_fdet_reg;
   assign smp_fdet_new = smp_fdet_new_reg;

@@ -251,7 +251,7 @@ class servo_model;
     end else if (state == ST_FREE) begin
       state = ST_FLL;
     end else if (state == ST_FLL) begin
-      if (!ref_ok) begin
+      if (!pi.link || pi.stopped) begin
       end else if (pi.fdet_new && abs_w(
               wide_t'($signed(pi.fdet))
           ) < (wide_t'(1) <<< (37 - log2n)) && pi.ph_ok) begin

@@ -1217,6 +1217,38 @@ module tb_exch;
     expect_counts("stale Follow_Up", 0, 3, 0, 0, 0, 0, 0, 2);
   endtask
 
+  // Drop records presented before a restart, with their counts and offsets
+  task automatic case_record_before_restart();
+    start_case("stale Follow_Up in the cycle before a restart");
+    put_rx(ref_port(), rec_rx(`MTO_MSG_FOLLOW_UP, seq_sync + 16'd100, wts(q_of(102, 0)), 94'd0, 0
+           ));
+    wait_cycles(1);
+    cfg_own_clock_id = ~cfg_own_clock_id;
+    wait_cycles(1);
+    cfg_own_clock_id = ~cfg_own_clock_id;
+    wait_cycles(1);
+    drain();
+    expect_counts("record before a restart", 0, 0, 0, 0, 0, 0, 0, 0);
+
+    // Cut a completing one-step Sync short at every stage of the offset pipeline
+    for (int d = 1; d <= 14; d++) begin
+      restart_channels();
+      sync_pair(q_of(110, 100000000 * d), 250 * NS, 1234 * NS);
+      delay_pair(q_of(110, 100000000 * d + 50000000), 250 * NS, 1234 * NS);
+      drain();
+      start_case($sformatf("one-step Sync %0d cycles before a restart", d));
+      put_rx(ref_port(), rec_rx(`MTO_MSG_SYNC, next_sync_seq(0), wts(q_of(111, 0)),
+                                ts94(q_of(111, 0) + 1484 * NS), 0, 0));
+      wait_cycles(d);
+      cfg_own_clock_id = ~cfg_own_clock_id;
+      wait_cycles(1);
+      cfg_own_clock_id = ~cfg_own_clock_id;
+      wait_cycles(1);
+      drain();
+      expect_counts($sformatf("Sync %0d cycles before a restart", d), 0, 0, 0, 0, 0, 0, 0, 0);
+    end
+  endtask
+
   task automatic case_stale_dresp();
     start_case("stale Delay_Resp");
     seq_dreq = seq_dreq + 16'd1;
@@ -2710,6 +2742,7 @@ module tb_exch;
     case_gen_identity();
     case_gen_cand();
     case_random(20000);
+    case_record_before_restart();
     drain();
     check(model_checks > 1000, $sformatf("model compared %0d active cycles", model_checks));
     $display("tb_exch: model compared %0d active cycles", model_checks);
