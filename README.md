@@ -114,12 +114,11 @@ Tests listed in `dv/tests/known_fail.txt` run in CI without failing it.
 | Item | Reason |
 |---|---|
 | `top-acq_p150_2step` fails (long list) | The FLL hands over at \|d\| < 2^-N/8, 122 ppm at N = 10, and the phase loop cannot pull in the rest. Offsets within the 20 ppm requirement lock. |
+| Acquisition at N = 16 from 20 ppm | Before this release the FLL held while the reference was outside the DDMTD range, so a P1_N16_D8 run from +20 ppm and one from -20 ppm stayed in FLL for 2.5 ms of simulated time and were stopped. The detector now reports the side and a count value outside the range, and the FLL needs only a running link. A run with both changes on an earlier build locked its frequency 13.7 ms after the start from +20 ppm and held it for 20 ms, but its testbench failed to acquire the time, so no PPS or timestamp figure exists. Neither the released build nor -20 ppm has been run at N = 16. |
 | Ports in the no-beat band | A port whose frequency is within about 2^-N/4 of the helper clock (d near -2^-N) has no beat, so its records are flagged coarse. |
 | Gray copy minimum delay | The SDC bound on the Gray counter copies fails by 30 ps at the fast corner before clock tree synthesis. It needs hold repair in layout, which has not been run. |
-| Not built | Candidate channel and reference switchover, bumpless gain change, PHY latency and asymmetry re-trim as a slewed pending step. A gain or latency commit while locked takes effect at once. |
-| Not run | `make pnr`, coverage and formal targets. Acquisition from 20 ppm at N = 16 (the long list runs N = 16 from 5 ppm). The N = 14 and N = 16 lines of `make long` were not run. |
-| Delay_Req rate | The exchange holds one Delay_Req, so firmware must not send the next Delay_Req before the Delay_Resp of the previous one arrives. |
-| TX frame slots | A third frame starting while two are still open in the TX path reuses a slot. Only frames far below the minimum size can do this, and their record can then attach to the wrong frame. |
-| `DGL_WIN` | Its reset value suits N = 13 to 16. Firmware must program it for a smaller N. |
+| Reconfiguration at the top level | The pending step, the candidate channel and the switchover are tested in the unit testbenches only. No closed-loop test of a latency re-trim, an asymmetry change or a switchover runs in CI. |
+| Switchover checks | The age of the candidate offset is not checked, an offset difference beyond about 2.1 s saturates the pending step, and the rebase without a valid phase on the old port has no directed test. |
+| Not run | `make pnr`, coverage and formal targets. The N = 14 and N = 16 lines of `make long`. `make synth` on this release. |
 | Macro read data | `mto_sync_fifo` relies on the fakeregfile read data holding while the read enable is low. The Liberty file does not say so. |
-| Size | The default build synthesizes to 387,441 cells, far above the 40,000-cell guidance for one layout run. |
+| Size | The last synthesis, of the previous release, gave 387,441 cells for the default build, far above the 40,000-cell guidance for one layout run. |
