@@ -51,14 +51,17 @@ First review
      - Filter and prediction are seeded after reset, step, holdover and
        switchover, shifted by a computed latency or asymmetry change, and
        re-seeded after a programmed number of rejections.
-     - ``unit-exch`` and ``unit-exchm`` (seeding and re-seeding), and first
-       lock over a 5 us fiber in every ``top-lock_*`` test. The latency
-       re-trim while locked is open.
+     - ``unit-exch`` and ``unit-exchm`` (seeding and re-seeding, and the
+       delay filter shift of a latency commit), and first lock over a 5 us
+       fiber in every ``top-lock_*`` test. A latency re-trim while locked
+       at the top level is not in CI yet.
    * - R4
      - The candidate channel never got t3, so it could never qualify.
      - critical
      - Each channel takes its own port's RX and TX streams.
-     - Open (the candidate channel is not built yet).
+     - ``unit-exch`` and ``unit-exchm`` (the candidate pairs its own port's
+       Delay_Req and Delay_Resp). A switchover at the top level is not in
+       CI yet.
    * - R5
      - SFD items and parse results were paired by order. A reset or a stopped
        clock mid-frame shifted every later timestamp onto the wrong frame.
@@ -154,7 +157,8 @@ Second review
      - major
      - The remaining known step is taken with each t2 and t3 and removed in
        the exchange arithmetic.
-     - Open (latency re-trim while locked is not built yet).
+     - ``unit-tod`` (the pending step with each timestamp), ``unit-exch``
+       and ``unit-exchm`` (p2 and p3 removed exactly).
    * - S5
      - A record whose SFD fell just before a step took the new generation
        with a pre-step timestamp, so one pair mixed both sides of the step.
@@ -171,7 +175,7 @@ Second review
      - major
      - The transfer applies to the frequency loop only. A time-loop gain
        change keeps the trim and uses the new gains from the next offset.
-     - Open (bumpless gain change is not built yet).
+     - ``unit-servo`` (a time-loop gain change keeps the trim).
 
 Review of the reconfiguration plan
 ----------------------------------
@@ -302,7 +306,8 @@ already name.
        oldest, expiry after ``EXCH_TIMEOUT`` epochs and two new counters,
        at one RX and one TX record per cycle.
      - ``unit-exch`` and ``unit-exchm`` (out of order, late, duplicated,
-       lost, evicted, expired). CLOSED_LOOP_C1
+       lost, evicted, expired). A closed-loop lock test with Delay_Reqs at
+       twice the round-trip rate is not in CI yet.
    * - C2
      - A third SOF while two TX frames were open reused a slot, so a record
        could carry another frame's timestamp. On the RX side a third open
@@ -325,20 +330,28 @@ already name.
    * - C4
      - Use case 1 was never run at N = 16 from a 20 ppm offset.
      - major
-     - CLOSED_LOOP_C4
-     - CLOSED_LOOP_C4_COV
+     - The detector settles the side of the helper with the RX cycle
+       count, gives count values outside the range, and the FLL needs only a
+       running link instead of ``in_range``.
+     - ``unit-ddmtd`` (detector sweep and tracker capture range at N =
+       16). At the top level a run from +20 ppm locked its frequency in
+       13.7 ms on an earlier build, but no run has reached the PPS and
+       timestamp figures. Open, in the known issues.
    * - C5
      - No timestamp accuracy figure existed at N = 14, the default build.
      - major
-     - CLOSED_LOOP_C5
-     - CLOSED_LOOP_C5_COV
+     - A CI test at N = 14 starts with the loops preset and holds and
+       sweeps the RX phase across a core edge.
+     - ``top-merge_preset_n14``. ``top-merge_edge_n14`` stays in ``make
+       long`` and was not run.
    * - C6
      - Lost, stale, duplicated and misaddressed messages, an outlier, a
        second master and a PLL holding ready low were tested only in unit
        testbenches.
      - major
-     - CLOSED_LOOP_C6
-     - CLOSED_LOOP_C6_COV
+     - The master model produces these faults, and the firmware of the
+       test checks the counters, the interrupts and the per-epoch limits.
+     - ``top-exch_faults_2step`` and ``top-exch_timeout_2step``.
    * - C7
      - A servo port comment said reconfiguration was not part of the
        release, and the full CI run took 43 minutes.

@@ -902,27 +902,28 @@ design that is reset before use, and ``rst`` stays a free input afterwards.
 Each of these proofs was checked against a non-equivalent variant of the
 mutant, which eqy rejects.
 
-The survivors of the first draw were handled as follows. In the last run
-of ``make mutants``, 22 rows were killed, 5 proved equivalent, 2 waived, and
-the line of M30 was gone after a servo change, so that row no longer counts in the
-table.
+The survivors were handled as follows. The lines of M01, M03, M08 and M30
+left the RTL with the reconfiguration work, so those rows are marked
+``gone``, and a second draw (seed ``1588b``) added M31 to M34, all killed.
+In the last runs, 24 of the 30 live rows were killed, 5 proved equivalent and
+1 waived. M12 and M18 survived once a generation change stopped restarting
+the exchange, and are killed by the ``tb_exch`` case that cuts a completing
+Sync short with a restart at every stage of the offset pipeline.
 
 =====  ==============================  =======================================
 Row    Line                            Disposition
 =====  ==============================  =======================================
-M01    ``mto_servo.v`` 184             Proved with PDR at first. Waived after
-                                       the holdover judgement was added,
-                                       because the proof no longer completes
+M01    ``mto_servo.v`` 184             Gone (the line left the servo)
 M02    ``mto_exch_diff.v`` 76          Killed by the ``tb_exch`` case with
                                        nanoseconds fields above 2^31
 M06    ``mto_ddmtd_tracker.v`` 167     Equivalent, proved with PDR
 M12    ``mto_exch_diff.v`` 54          Killed by the ``tb_exch`` case that
-                                       moves a generation change across
-                                       every pipeline stage
+                                       cuts a completing Sync short with a
+                                       restart at every pipeline stage
 M15    ``mto_tod_pulse.v`` 54          Equivalent, proved with PDR
 M17    ``mto_ddmtd_tracker.v`` 100     Equivalent, proved with SAT
-M18    ``mto_exch_chan.v`` 89          Killed by the same generation change
-                                       case as M12
+M18    ``mto_exch_chan.v`` 89          Killed by the same restart case as
+                                       M12
 M19    ``mto_exch_gate.v`` 253         Equivalent, proved with PDR
 M27    ``mto_servo.v`` 560             Waived, see the table
 M29    ``mto_ram_1r1w.v`` 65           Equivalent, proved with SAT for the

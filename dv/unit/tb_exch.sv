@@ -1219,12 +1219,13 @@ module tb_exch;
 
   // Drop records presented before a restart, with their counts and offsets
   task automatic case_record_before_restart();
+    logic [31:0] mpd_before;
     start_case("stale Follow_Up in the cycle before a restart");
     put_rx(ref_port(), rec_rx(`MTO_MSG_FOLLOW_UP, seq_sync + 16'd100, wts(q_of(102, 0)), 94'd0, 0
            ));
     wait_cycles(1);
     cfg_own_clock_id = ~cfg_own_clock_id;
-    wait_cycles(1);
+    wait_cycles(30);
     cfg_own_clock_id = ~cfg_own_clock_id;
     wait_cycles(1);
     drain();
@@ -1241,7 +1242,14 @@ module tb_exch;
                                 ts94(q_of(111, 0) + 1484 * NS), 0, 0));
       wait_cycles(d);
       cfg_own_clock_id = ~cfg_own_clock_id;
-      wait_cycles(1);
+      wait_cycles(30);
+
+      // A delay pair after the restart finds no latest ms, so mpd_f stays
+      mpd_before = sts_mpd;
+      delay_pair(q_of(111, 500000000), 250 * NS, 2000 * NS);
+      drain();
+      check(sts_mpd == mpd_before, $sformatf(
+            "Sync %0d cycles before a restart: sts_mpd %0d moved from %0d", d, sts_mpd, mpd_before));
       cfg_own_clock_id = ~cfg_own_clock_id;
       wait_cycles(1);
       drain();

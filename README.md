@@ -83,25 +83,31 @@ checkers are SystemVerilog.
 Every figure below was measured by the make target named with it. The
 closed-loop tests run at `DDMTD_LOG2N` = 10 with one port, a 5 us fiber each
 way, 5 ps rms recovered-clock jitter and a Sync every 5.3 us, and score every
-record read after the aligned status is set.
+record read after the aligned status is set. The figures of the rows marked
+(a) come from the last run of the target on an earlier build of this release,
+before the generation change without a restart, the step restart of the
+exchange and the FLL change outside the DDMTD range were added. Rows marked
+(b) were measured on the previous release and not re-run on this one. CI runs
+every target of the table except `make synth` as a pass or fail check.
 
 | Measurement | Target | Result | Make target |
 |---|---|---|---|
-| Lock from +20 ppm, two-step master | | locked 200 us, aligned 302 us after enable | `top-lock_p20_2step` |
-| Lock from -20 ppm, one-step master | | locked 176 us, aligned 713 us after enable | `top-lock_m20_1step` |
-| Periodic output against the master, mean / peak | 100 ps / 400 ps | -0.3 ps / -19.4 ps worst of the four lock tests | `top-lock_*` |
-| PPS against the master at the second boundary | 400 ps | 2.2 ps worst of the four lock tests | `top-lock_*` |
-| RX and TX timestamps against the true SFD instant | 50 ps for 99.9 %, never 200 ps | none beyond 50 ps, peak 16.8 ps, about 3 ps rms | `top-lock_*` |
-| RX timestamps with the RX edge held on and swept across a core edge | 50 ps / 200 ps | 4,453 timestamps, 5.3 ps rms, peak 14.5 ps | `top-merge_edge_n10` |
-| Merged timestamps, unit level, phases held and swept, N = 10 | 50 ps / 200 ps | 5.2 ps and 5.9 ps rms, peak 34 ps | `unit-ddmtd` |
-| One-step editor latency, edited or not | identical | 13 cycles for every word of 14,144 frames | `unit-txts` |
-| Edited frames decoded by tshark against the model | all fields | 2,051 frames, 0 mismatches | `pcap-check` |
-| Record conservation at line rate, 4 ports, both directions | exactly one record each | 136 records, none lost or duplicated | `top-linerate_lossless_apbgap` |
-| Cells, default build (4 ports, N = 14, depth 16) | | 387,441 cells, 56,768 um2 | `make synth` |
-| Worst setup slack at the slow corner: clk / hclk / rx_clk | >= 0 | +690.4 ps / +63.6 ps / +47.8 ps | `make synth` |
-| Interrupt sources at the top level: raised, masked, cleared | each source seen | 14 sources, 132 checks pass | `top-irq_sources` |
-| Reset of one domain alone in mid-traffic, access in the first cycle after | records and counters exact | core, RX, helper and RX clock stop pass | `top-reset_*`, `top-rx_clock_stop` |
-| Mutants: killed / proved equivalent / waived / line gone, of 30 | | 22 / 5 / 2 / 1 | `make mutants` |
+| Lock from +20 ppm, two-step master (a) | | locked 199.5 us, aligned 304.3 us after enable | `top-lock_p20_2step` |
+| Periodic output against the master, mean / peak (a) | 100 ps / 400 ps | -0.10 ps / -20.25 ps over 782 edges | `top-lock_p20_2step` |
+| PPS against the master at the second boundary (a) | 400 ps | 1.18 ps | `top-lock_p20_2step` |
+| RX and TX timestamps against the true SFD instant (a) | 50 ps for 99.9 %, never 200 ps | none beyond 50 ps, peak 13.7 ps, 2.9 ps and 2.4 ps rms | `top-lock_p20_2step` |
+| RX timestamps with the RX edge held on and swept across a core edge (b) | 50 ps / 200 ps | 4,453 timestamps, 5.3 ps rms, peak 14.5 ps | `top-merge_edge_n10` |
+| Merged timestamps, unit level, phases held and swept, N = 10 (b) | 50 ps / 200 ps | 5.2 ps and 5.9 ps rms, peak 34 ps | `unit-ddmtd` |
+| One-step editor latency, edited or not | identical | 13 cycles for every start and terminate word, 20,989 words | `unit-txts` |
+| Edited frames decoded by tshark against the model | all fields | 2,547 frames, 0 mismatches | `pcap-check` |
+| Records of a random malformed TX stream (runts, lost terminates, back-to-back SOFs, error characters) | each record its own frame's TOD | 4,000 frames, every record correct, counters balanced | `unit-txts` |
+| Pending step exports and drain, exact against a model | exact | 719,967 checks, 0 failed | `unit-tod` |
+| Delay_Req table and candidate channel against the reference model | bit-exact | 335 checks, 24 random streams of 100,000 cycles | `unit-exchm` |
+| Record conservation at line rate, 4 ports, both directions (b) | exactly one record each | 136 records, none lost or duplicated | `top-linerate_lossless_apbgap` |
+| Cells, default build (4 ports, N = 14, depth 16) (b) | | 387,441 cells, 56,768 um2 | `make synth` |
+| Worst setup slack at the slow corner: clk / hclk / rx_clk (b) | >= 0 | +690.4 ps / +63.6 ps / +47.8 ps | `make synth` |
+| Interrupt sources at the top level: raised, masked, cleared (b) | each source seen | 14 sources, 132 checks pass | `top-irq_sources` |
+| Mutants: killed / proved equivalent / waived, of the 30 live rows | | 24 / 5 / 1, with 4 rows gone (last runs, M12 and M18 after the restart test) | `make mutants` |
 
 Synthesis is before placement (ideal clocks, no wire load). Layout has not
 been run. At this size the block is to be placed and routed unit by unit with
