@@ -44,9 +44,10 @@ Firmware           Programs the block over APB4, commits, drains both record
                    a non-PTP frame after half of them.
 =================  ==========================================================
 
-The Delay_Req interval is longer than the 11 us round trip through the fiber
-and the master, because the exchange holds only the latest Delay_Req and a
-Delay_Resp that arrives after the next Delay_Req is stale.
+The Delay_Req interval of the lock tests is longer than the 11 us round trip
+through the fiber and the master, so at most one Delay_Req is outstanding. The
+exchange holds four, and the Delay_Req rate test sends them twice as often as
+the round trip.
 
 The plant records, for every frame, the true instant of the timestamp point at
 the slave's MDI in master time. For RX this is the master's emission instant
@@ -492,9 +493,11 @@ Merge test
 The merge test puts the reference port's RX edges on the core clock edges.
 At time zero it sets the master's clock phase so that, once the TOD is
 aligned, the RX edges of port 0 fall on core edges (``+EDGE_FS`` moves them
-by the given lag). The master sends a Sync every 256 cycles, and ports 2 and
-up, which share the master's clock, receive an event frame about every 70
-words. Port 1 runs on its own clock, 25 ppm fast (``+PORT_PPM``), so its phase
+by the given lag). During the measurement the master sends a Sync every 256
+cycles, and ports 2 and up, which share the master's clock, receive an event
+frame about every 70 words. Before it the Syncs keep the lock tests' interval,
+because the firmware drains nothing while it waits up to an epoch for a
+commit. Port 1 runs on its own clock, 25 ppm fast (``+PORT_PPM``), so its phase
 passes through the whole cycle every 102 us.
 
 After alignment the reference clock is held for 100 us (``+HOLD_US``). It then
@@ -502,6 +505,19 @@ moves by +40 ps, -40 ps and back to zero (``+SWEEP_PS``) at 0.4 ps per us
 (``+SWEEP_RATE``, in fs per us), which the alignment follows at about 1 ps
 per epoch. The firmware drains every FIFO and polls ``SERVO_STS`` during the
 sweep.
+
+``merge_preset_n14`` runs the merge test at N = 14 within CI time. At N = 14
+the frequency detector sets ``in_range`` only after a window of 2^(N+4)
+cycles (671 us), and the alignment, at 5 ps per 42 us epoch, would take
+milliseconds from an arbitrary phase, so the test starts the loops where they
+settle. With ``+GRID_PRESET=1`` the plant moves the master's time by less
+than a cycle at the first core edge, so that the core edges fall on the
+master's 2.56 ns grid while the oscillator runs at its nominal frequency
+(``+OFFSET_PPM=0``). The firmware then steps the TOD once from a ``SNAP``
+whose access-phase edge it knows, which leaves the TOD within 15 fs of master
+time. The FLL hands over at its first estimate with the phase where it is,
+and ``LOCK_CNT`` = 2 (``+LOCK_CNT``) shortens the wait for the status bits.
+The measurement is that of the other merge tests, over 300 us.
 
 Checks
 ^^^^^^
@@ -542,7 +558,8 @@ Loop status (merge)            No loss of lock or alignment during the sweep
 Tests
 ^^^^^
 
-The CI list holds the tests at P = 4, N = 10 and D = 16. The list
+The CI list holds the tests at P = 4, N = 10 and D = 16 and
+``merge_preset_n14``. The list
 ``dv/tests/long_tests.txt`` has the same format and holds the merge test at
 N = 14 and the lock and line-rate tests at both ends of each parameter range.
 The ``apbgap`` tests and the merge tests read with an idle cycle after every
@@ -562,6 +579,8 @@ Test                           Build        Plant and firmware
                                             with the sweep
 ``merge_edge_n14``             P4_N14_D16   Same at N = 14, ±10 ps at 0.05 ps
                                             per us
+``merge_preset_n14``           P4_N14_D16   Same at N = 14 with the loops
+                                            preset, 300 us
 =============================  ===========  ===================================
 
 ===================  ========  ================================================
@@ -580,6 +599,9 @@ Plusarg              Default   Meaning
 ``+SWEEP_PS``        40        Sweep amplitude
 ``+SWEEP_RATE``      400       Sweep rate in fs per us
 ``+MEAS_US``         500       Length of the merge measurement
+``+GRID_PRESET``     0         Put the core edges on the master's time grid at
+                               the start and preset the TOD from a ``SNAP``
+``+LOCK_CNT``        8         ``LOCK_CNT`` the firmware programs
 ===================  ========  ================================================
 
 Results
@@ -708,6 +730,139 @@ Test                Simulated  Wall   Result
                                       Of the optional sources only
                                       ``stale_dresp`` was raised.
 ==================  =========  =====  ========================================
+
+Exchange fault tests
+~~~~~~~~~~~~~~~~~~~~
+
+These tests give the exchange the faults that a real upstream produces and
+check, at the top level, that each one is counted and raises its interrupt,
+that none moves the TOD or the FFW beyond its per-epoch limit, and that the
+loops hold or, for a fault longer than the exchange timeout, go through
+holdover and come back. The code is in ``dv/tb/tb_fault_tests.svh``, and the
+faults are made by the master model in ``dv/tb/mto_tb_master.sv``. The tests
+use the ``P1_N10_D16`` build.
+
+Each test runs the firmware sequence of the lock tests up to lock and
+alignment and then commits the settings below, which tighten the limits so
+that a fault that reached the loops would show. After two epochs and 40 us the
+firmware takes a first reading of the counters, and the master applies one
+fault at a time, each followed by 14 us of traffic and a reading.
+
+==================  ==============  ==========================================
+Register            Value           Reason
+==================  ==============  ==========================================
+``DLY_GATE``,       0x00140000      20 ns, far above the picoseconds of a
+``OFS_GATE``                        normal sample and far below every fault
+``RESEED_CNT``      4
+``EXCH_TIMEOUT``    16              16 epochs, 41.9 us, about eight Syncs
+``SLEW_MAX``        0x00002000      125 ps per epoch
+``FFW_DMAX``        0x04000000      0.24 ppm per epoch, about the largest
+                                    change the locked loop makes
+==================  ==============  ==========================================
+
+=================================  ==========================================
+Fault                              What the master does
+=================================  ==========================================
+Lost Sync                          Leaves a Sync off the wire and sends its
+                                   Follow_Up
+Lost Follow_Up                     Sends a Sync without its Follow_Up
+Follow_Up of an older Sync          Sends the previous Follow_Up again just
+                                   ahead of the right one
+Duplicated Follow_Up               Sends the Follow_Up twice
+Duplicated Sync                    Sends the Sync again 40 words (102 ns)
+                                   after the first copy, ahead of the
+                                   Follow_Up
+Sync delayed in the fiber          Delays a Sync and everything behind it by
+                                   3 us, with the master's timestamp
+                                   unchanged, at a Sync with no Delay_Resp
+                                   due within 5 us
+Duplicated Delay_Resp              Sends the answer twice, 200 ns apart
+Delay_Resp for another requester   Sends, 300 ns ahead of the answer, a
+                                   Delay_Resp with the same sequenceId for
+                                   another clockIdentity
+Second master                      For 40 us a master with another
+                                   clockIdentity and a time 1 ms ahead sends
+                                   a two-step Sync every 3.9 to 4.6 us
+                                   (sequenceIds from 0x8000) and answers each
+                                   Delay_Req 500 ns before the master
+PLL not ready                      ``m_ffw_ready`` is forced low for six
+                                   epochs
+Syncs lost beyond the timeout      Every Sync sent in 120 us is lost, and
+                                   their Follow_Ups arrive
+=================================  ==========================================
+
+Expected counts
+^^^^^^^^^^^^^^^
+
+The master logs every PTP message at the slave's MDI with the true instant of
+its timestamp point, and the Delay_Reqs as they leave. The testbench applies
+the rules of the exchange section of ``spec.rst`` to this log in time order
+(the class ``exch_expect``): the domain, identity and requester filters, the
+pairing with GAP and the stale counts, the four-entry Delay_Req table with its
+eviction and its ageing at the logged epoch pulses, the delay filter, both
+gates with re-seeding, and the generation change of the settings commit. It
+takes t2, t3 and t4 from the plant, so the gate decisions do not depend on the
+design's timestamps. A fault moves a sample by 50 ns or more and a normal
+sample by picoseconds, so no decision lies near a gate. The reference model
+in ``dv/model`` runs on the records inside ``mto_top``, which the top-level
+tests do not see, so it is not used here.
+
+The firmware reads ``XCNT[0]`` to ``XCNT[9]`` and ``IRQ_STATUS`` only where
+no message reached the port in the 2 us before and the 0.5 us after the
+reading and no epoch pulse fell inside it, and otherwise reads again, so each
+count belongs to a message that the expectation has already taken. At each
+reading:
+
+* every counter must have risen by exactly the expected amount;
+* ``stale_fup`` to ``ofs_outlier`` in ``IRQ_STATUS`` must be set exactly for
+  the counters that rose, and ``ffw_wait`` exactly when an epoch pulsed with
+  ``m_ffw_valid`` high and ``m_ffw_ready`` low, as the plant saw it;
+* the raised bits, enabled, must drive ``irq`` high, and a write of 1 must
+  clear them and take ``irq`` low.
+
+FILTERED and a lost Follow_Up have no interrupt, and a lost Follow_Up is
+counted nowhere (the held Sync is discarded by the next one), so only its
+missing offset shows.
+
+Limits and loops
+^^^^^^^^^^^^^^^^
+
+From the first reading to the end of the traffic, the plant checks these on
+the ports of ``mto_top``:
+
+=====================  ======================================================
+Check                  Rule
+=====================  ======================================================
+TOD advance            Over every window of 2^N cycles (sampled every 16
+                       cycles), ``m_tod`` advances by 2^N x T within
+                       ``SLEW_MAX`` + 2^N x ``TRIM_MAX`` + ``ALIGN_MAX`` x T
+FFW steps              Each transfer differs from the previous one by at most
+                       k x ``FFW_DMAX``, where k - 1 is the number of whole
+                       epochs from the start of the previous offer to this
+                       transfer, and ``m_ffw_data`` holds while it waits
+TOD error              Within 100 ps of master time
+Loop status            ``exch_faults``: state 2, ``locked`` and ``aligned``
+                       throughout
+Records and counters   Every Sync copy at the MDI gives one RX record, every
+                       Delay_Req one TX record, all scored after alignment
+                       (99.9 % within 50 ps, none beyond 200 ps, at least 20
+                       RX and 10 TX). ``RX_SEEN``, ``RX_GENERAL`` and
+                       ``TX_SEEN`` equal the Syncs, general messages and
+                       Delay_Reqs at the MDI, nothing is dropped and no error
+                       counter moves
+=====================  ======================================================
+
+In ``exch_timeout`` the firmware enables only ``holdover`` and takes the time
+of each rise of ``irq``. The first holdover must come between
+``EXCH_TIMEOUT`` and ``EXCH_TIMEOUT`` + 1 epochs (plus 1 us) after the
+Follow_Up of the last offset before the loss. Each later one must come at
+least ``EXCH_TIMEOUT`` + 1 epochs after the previous one, because the servo
+leaves holdover for FLL at the next epoch and hands over to phase lock before
+it counts again, and none may come later than one epoch after the offsets
+resume. Every holdover must leave for FLL, ``holdover_exit`` must be raised,
+and the servo must end locked and aligned in phase lock.
+
+FIXME_FAULT_RESULTS
 
 Planned tests
 -------------

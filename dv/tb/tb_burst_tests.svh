@@ -747,7 +747,10 @@
     check(P >= 2, $sformatf("merge test runs on %0d ports, two or more needed", P));
     if (P < 2) return;
 
-    // Send event frames on the other ports for the whole window
+    // Send Syncs faster, and event frames on the other ports for the whole window. The
+    // faster Syncs start only now because the firmware drains nothing while it waits for a
+    // commit, which takes up to an epoch.
+    cfg.sync_cycles = 256;
     read_counters(c0);
     for (int p = 0; p < P; p++) begin
       rx_stream[p] = new();
@@ -856,6 +859,7 @@
   task automatic run_burst_test();
     bit locked;
     bit merge;
+    int lock_cnt;
     longint limit_fs;
 
     locked = 1;
@@ -870,6 +874,7 @@
       wr(A_RX_LAT0 + 12'(16 * p), 32'(cfg.rx_phy_fs * 65536 / FS_PER_NS));
       wr(A_TX_LAT0 + 12'(16 * p), 32'(cfg.tx_phy_fs * 65536 / FS_PER_NS));
     end
+    if ($value$plusargs("LOCK_CNT=%d", lock_cnt)) wr(A_LOCK_CNT, 32'(lock_cnt));
     commit(0);
     servo_on_fs = $time;
     traffic_on  = 1;
@@ -924,7 +929,6 @@
       end
       lag = (c.fiber_ms_fs + c.rx_phy_fs + c.master_t0_fs) % T_FS;
       c.master_phase_fs = ((longint'(edge_fs) - lag) % T_FS + T_FS) % T_FS;
-      c.sync_cycles = 256;
       if (P > 1) port_clk_own = P'(2);
     end
   end

@@ -49,10 +49,12 @@
     bit last_v;
     bit [15:0] last_seq;
     bit held_v;
+    bit held_old;
     bit [15:0] held_seq;
     longint held_t2_fs;
     longint held_corr;
     bit entry_v[4];
+    bit entry_old[4];
     bit [15:0] entry_seq[4];
     longint entry_t3_fs[4];
     int entry_age[4];
@@ -91,6 +93,14 @@
       ms_v = 0;
       mpd_seeded = 0;
       reseed();
+    endfunction
+
+    // Keep the channel running across a generation change, with the held Sync, the table and
+    // the latest ms left to the old generation
+    function void gen_change();
+      held_old = 1;
+      foreach (entry_old[i]) entry_old[i] = 1;
+      ms_v = 0;
     endfunction
 
     function void reseed();
@@ -173,6 +183,7 @@
           last_seq = m.seq_id;
           if (m.flags[9]) begin
             held_v = 1;
+            held_old = 0;
             held_seq = m.seq_id;
             held_t2_fs = w.at_fs;
             held_corr = m.corr;
@@ -183,7 +194,7 @@
         MSG_FOLLOW_UP: begin
           if (held_v && held_seq == m.seq_id) begin
             held_v = 0;
-            sync_pair(held_t2_fs, m, held_corr + m.corr, w.at_fs);
+            if (!held_old) sync_pair(held_t2_fs, m, held_corr + m.corr, w.at_fs);
           end else begin
             cnt[XK_STALE_FUP]++;
           end
@@ -193,6 +204,8 @@
           foreach (entry_v[i]) if (entry_v[i] && entry_seq[i] == m.seq_id) hit = i;
           if (hit < 0) begin
             cnt[XK_STALE_DRESP]++;
+          end else if (entry_old[hit]) begin
+            entry_v[hit] = 0;
           end else begin
             real sm_ns, mpd_ns, d_ns;
             int verdict;
@@ -235,6 +248,7 @@
         cnt[XK_DREQ_EVICT]++;
       end
       entry_v[slot] = 1;
+      entry_old[slot] = 0;
       entry_seq[slot] = w.msg.seq_id;
       entry_t3_fs[slot] = w.at_fs;
       entry_age[slot] = 0;
@@ -270,7 +284,7 @@
 
   localparam int FX_WIRE = 0;
   localparam int FX_EPOCH = 1;
-  localparam int FX_RESTART = 2;
+  localparam int FX_GEN = 2;
   localparam int FX_RESEED = 3;
 
   exch_expect fx;
@@ -327,14 +341,6 @@
     return real'(fs) * 1.0e-9;
   endfunction
 
-  // Log every epoch in master time
-  initial begin
-    forever begin
-      @(negedge clk);
-      if (dut.epoch && fx_on) fx_epoch_fs.push_back(longint'(clk_rise_fs) + cfg.master_t0_fs);
-    end
-  end
-
   // Feed the expectation with everything before a cut, in time order
   function automatic void fx_advance(longint cut_fs);
     fx_event_t ev[$];
@@ -378,7 +384,7 @@
           else fx.rx(truth.wire_log[ev[i].index]);
         end
         FX_EPOCH: fx.epoch();
-        FX_RESTART: fx.restart();
+        FX_GEN: fx.gen_change();
         default: fx.reseed();
       endcase
     end
@@ -401,132 +407,137 @@
     fx_on = 1;
   endfunction
 
-  // Check the TOD advance over every 2^N cycles against the slew, trim and alignment limits
   localparam int TOD_STEP = 16;
   localparam int TOD_SPAN = (1 << DDMTD_LOG2N) / TOD_STEP;
-  initial begin
-    longint sec_q[$];
-    longint ns_q[$];
-    longint frac_q[$];
+
+  bit fault_mon_on = 0;
+  longint tod_sec_q[$];
+  longint tod_ns_q[$];
+  longint tod_frac_q[$];
+  longint ffw_offer_cycle = 0;
+  longint ffw_prev_offer = 0;
+  longint ffw_prev_value = 0;
+  bit ffw_prev_valid = 0;
+  bit ffw_prev_ready = 0;
+  bit ffw_have_prev = 0;
+  logic [39:0] ffw_prev_data;
+
+  // Check the TOD advance over the last 2^N cycles against the slew, trim and alignment limits
+  function automatic void tod_watch();
     longint dns, adv;
-    real nominal, dev, bound, ratio, t32;
-    t32 = 2.56 * 4294967296.0;
-    nominal = real'(longint'(1) << DDMTD_LOG2N) * t32;
+    real nominal, dev, bound, ratio;
+    if (!fault_watch || rst) begin
+      tod_sec_q.delete();
+      tod_ns_q.delete();
+      tod_frac_q.delete();
+      return;
+    end
+    tod_sec_q.push_back(longint'(m_tod_sec));
+    tod_ns_q.push_back(longint'(m_tod_ns));
+    tod_frac_q.push_back(longint'(m_tod_frac));
+    if (tod_sec_q.size() <= TOD_SPAN) return;
+    nominal = real'(longint'(1) << DDMTD_LOG2N) * 2.56 * 4294967296.0;
     bound = real'(FAULT_SLEW_MAX) * 65536.0 + real'(longint'(1) << DDMTD_LOG2N) *
         real'(FAULT_TRIM_MAX) / 256.0 + real'(FAULT_ALIGN_MAX) * 2.56 + 4.0;
-    forever begin
-      repeat (TOD_STEP) @(negedge clk);
-      if (!fault_watch || rst) begin
-        sec_q.delete();
-        ns_q.delete();
-        frac_q.delete();
-        continue;
-      end
-      sec_q.push_back(longint'(m_tod_sec));
-      ns_q.push_back(longint'(m_tod_ns));
-      frac_q.push_back(longint'(m_tod_frac));
-      if (sec_q.size() <= TOD_SPAN) continue;
-      dns = (sec_q[TOD_SPAN] - sec_q[0]) * 64'd1_000_000_000 + ns_q[TOD_SPAN] - ns_q[0];
-      adv = dns * 64'd4294967296 + frac_q[TOD_SPAN] - frac_q[0];
-      dev = real'(adv) - nominal;
-      ratio = (dev < 0.0 ? -dev : dev) / bound;
-      tod_windows++;
-      if (ratio > tod_worst_ratio) begin
-        tod_worst_ratio = ratio;
-        tod_worst_ps = dev * 1000.0 / 4294967296.0;
-      end
-      if (ratio > 1.0) begin
-        tod_violations++;
-        if (tod_violations <= 5)
-          note($sformatf(
-               "TOD moved %.1f ps beyond the nominal advance in 2^N cycles, limit %.1f ps",
-               dev * 1000.0 / 4294967296.0,
-               bound * 1000.0 / 4294967296.0
-               ));
-      end
-      void'(sec_q.pop_front());
-      void'(ns_q.pop_front());
-      void'(frac_q.pop_front());
+    dns = (tod_sec_q[TOD_SPAN] - tod_sec_q[0]) * 64'd1_000_000_000 + tod_ns_q[TOD_SPAN] -
+        tod_ns_q[0];
+    adv = dns * 64'd4294967296 + tod_frac_q[TOD_SPAN] - tod_frac_q[0];
+    dev = real'(adv) - nominal;
+    ratio = (dev < 0.0 ? -dev : dev) / bound;
+    tod_windows++;
+    if (ratio > tod_worst_ratio) begin
+      tod_worst_ratio = ratio;
+      tod_worst_ps = dev * 1000.0 / 4294967296.0;
     end
-  end
+    if (ratio > 1.0) begin
+      tod_violations++;
+      if (tod_violations <= 5)
+        note($sformatf(
+             "TOD moved %.1f ps beyond the nominal advance in 2^N cycles, limit %.1f ps",
+             dev * 1000.0 / 4294967296.0,
+             bound * 1000.0 / 4294967296.0
+             ));
+    end
+    void'(tod_sec_q.pop_front());
+    void'(tod_ns_q.pop_front());
+    void'(tod_frac_q.pop_front());
+  endfunction
 
   // Follow the TOD error against master time
-  initial begin
+  function automatic void tod_err_watch();
     longint tod_fs;
     real err;
-    forever begin
-      repeat (64) @(negedge clk);
-      if (!fault_watch) continue;
-      tod_fs = longint'(m_tod_sec) * FS_PER_SEC + longint'(m_tod_ns) * FS_PER_NS;
-      err = (real'(tod_fs - longint'(clk_rise_fs) - cfg.master_t0_fs) +
-             real'(m_tod_frac) * 1.0e6 / 4294967296.0) / 1000.0;
-      if ((err < 0.0 ? -err : err) > (tod_err_peak_ps < 0.0 ? -tod_err_peak_ps : tod_err_peak_ps))
-        tod_err_peak_ps = err;
-    end
-  end
+    if (!fault_watch) return;
+    tod_fs = longint'(m_tod_sec) * FS_PER_SEC + longint'(m_tod_ns) * FS_PER_NS;
+    err = (real'(tod_fs - longint'(clk_rise_fs) - cfg.master_t0_fs) +
+           real'(m_tod_frac) * 1.0e6 / 4294967296.0) / 1000.0;
+    if ((err < 0.0 ? -err : err) > (tod_err_peak_ps < 0.0 ? -tod_err_peak_ps : tod_err_peak_ps))
+      tod_err_peak_ps = err;
+  endfunction
 
   // Check every FFW transfer against FFW_DMAX per epoch since the previous one
-  initial begin
-    longint offer_cycle, prev_offer, prev_value, value, delta, k, now;
-    bit prev_valid, prev_ready, have_prev;
-    logic [39:0] prev_data;
+  function automatic void ffw_watch();
+    longint value, delta, k;
     real ratio;
-    prev_valid = 0;
-    prev_ready = 0;
-    have_prev = 0;
-    offer_cycle = 0;
-    prev_offer = 0;
-    prev_value = 0;
-    forever begin
-      @(negedge clk);
-      now = cycles;
-      if (rst) begin
-        prev_valid = 0;
-        have_prev  = 0;
-        continue;
-      end
-      if (dut.epoch && m_ffw_valid && !m_ffw_ready && fault_watch) begin
-        ffw_wait_due = 1;
-        ffw_wait_epochs++;
-      end
-      if (m_ffw_valid && !(prev_valid && !prev_ready)) offer_cycle = now;
-      if (fault_watch && prev_valid && !prev_ready && m_ffw_valid && m_ffw_data != prev_data)
-        ffw_unstable++;
-      if (m_ffw_valid && m_ffw_ready) begin
-        value = longint'(signed'(m_ffw_data));
-        if (have_prev && fault_watch) begin
-          delta = value - prev_value;
-          if (delta < 0) delta = -delta;
-          k = (now - prev_offer + 1) / (64'd1 << DDMTD_LOG2N) + 1;
-          ratio = real'(delta) / (real'(k) * real'(FAULT_FFW_DMAX));
-          ffw_checked++;
-          if (ratio > ffw_worst_ratio) ffw_worst_ratio = ratio;
-          if (delta > (k - 1) * longint'(FAULT_FFW_DMAX)) ffw_at_limit++;
-          if (ratio > 1.0) begin
-            ffw_violations++;
-            if (ffw_violations <= 5)
-              note($sformatf(
-                   "FFW moved by %0d LSB over %0d epochs, limit %0d per epoch", delta, k, FAULT_FFW_DMAX));
-          end
-        end
-        have_prev  = 1;
-        prev_value = value;
-        prev_offer = offer_cycle;
-      end
-      prev_valid = m_ffw_valid;
-      prev_ready = m_ffw_ready;
-      prev_data  = m_ffw_data;
+    if (rst) begin
+      ffw_prev_valid = 0;
+      ffw_have_prev  = 0;
+      return;
     end
-  end
+    if (dut.epoch && m_ffw_valid && !m_ffw_ready && fault_watch) begin
+      ffw_wait_due = 1;
+      ffw_wait_epochs++;
+    end
+    if (m_ffw_valid && !(ffw_prev_valid && !ffw_prev_ready)) ffw_offer_cycle = cycles;
+    if (fault_watch && ffw_prev_valid && !ffw_prev_ready && m_ffw_valid &&
+        m_ffw_data != ffw_prev_data)
+      ffw_unstable++;
+    if (m_ffw_valid && m_ffw_ready) begin
+      value = longint'(signed'(m_ffw_data));
+      if (ffw_have_prev && fault_watch) begin
+        delta = value - ffw_prev_value;
+        if (delta < 0) delta = -delta;
+        k = (cycles - ffw_prev_offer + 1) / (64'd1 << DDMTD_LOG2N) + 1;
+        ratio = real'(delta) / (real'(k) * real'(FAULT_FFW_DMAX));
+        ffw_checked++;
+        if (ratio > ffw_worst_ratio) ffw_worst_ratio = ratio;
+        if (delta > (k - 1) * longint'(FAULT_FFW_DMAX)) ffw_at_limit++;
+        if (ratio > 1.0) begin
+          ffw_violations++;
+          if (ffw_violations <= 5)
+            note($sformatf(
+                 "FFW moved by %0d LSB over %0d epochs, limit %0d per epoch",
+                 delta,
+                 k,
+                 FAULT_FFW_DMAX
+                 ));
+        end
+      end
+      ffw_have_prev  = 1;
+      ffw_prev_value = value;
+      ffw_prev_offer = ffw_offer_cycle;
+    end
+    ffw_prev_valid = m_ffw_valid;
+    ffw_prev_ready = m_ffw_ready;
+    ffw_prev_data  = m_ffw_data;
+  endfunction
 
-  // Time each rise of irq
+  // Watch the epochs, irq, the FFW and the TOD in every cycle of these tests only
   initial begin
-    bit prev;
-    prev = 0;
+    bit irq_prev;
+    longint n;
+    irq_prev = 0;
+    n = 0;
+    wait (fault_mon_on);
     forever begin
       @(negedge clk);
-      if (irq && !prev) irq_rise_fs = $time;
-      prev = irq;
+      n++;
+      if (dut.epoch && fx_on) fx_epoch_fs.push_back(longint'(clk_rise_fs) + cfg.master_t0_fs);
+      if (irq && !irq_prev) irq_rise_fs = $time;
+      irq_prev = irq;
+      ffw_watch();
+      if (n % TOD_STEP == 0) tod_watch();
+      if (n % 64 == 0) tod_err_watch();
     end
   end
 
@@ -620,7 +631,8 @@
     irq_bits = 0;
     tries = 0;
     do begin
-      fault_service();
+      if (dreq_mode) service();
+      else fault_service();
       idle(50);
       start_fs = $time;
       for (int k = 0; k < XCNT_N; k++) rd(A_XCNT + 12'(4 * k), x[k]);
@@ -714,14 +726,14 @@
     fx_start();
     commit(0);
 
-    // Restart the expectation at the epoch that applied the commit
+    // Change the expectation's generation at the epoch that applied the commit
     foreach (fx_epoch_fs[i]) begin
       if (fx_epoch_fs[i] - cfg.master_t0_fs > req_fs) begin
-        fx_ctrl.push_back('{fx_epoch_fs[i], FX_RESTART, 0});
+        fx_ctrl.push_back('{fx_epoch_fs[i], FX_GEN, 0});
         break;
       end
     end
-    if (fx_ctrl.size() == 0) fx_ctrl.push_back('{req_fs + cfg.master_t0_fs, FX_RESTART, 0});
+    if (fx_ctrl.size() == 0) fx_ctrl.push_back('{req_fs + cfg.master_t0_fs, FX_GEN, 0});
   endtask
   // Bring the block to lock and alignment as the lock tests do, then arm the expectation
   task automatic fault_bring_up(output bit [31:0] x[XCNT_N]);
@@ -827,9 +839,7 @@
 
   // Judge the limits, the loop and the records at the end of a fault test
   task automatic fault_final(bit hold_expected);
-    bit [31:0] c[13];
-    bit [31:0] rx_lvl, tx_lvl;
-    int syncs, generals, dreqs, missing;
+    int missing;
 
     note($sformatf(
          "TOD over %0d windows of 2^N cycles: worst %.1f ps beyond nominal, %.2f of the limit",
@@ -894,6 +904,14 @@
           fault_tx_dup,
           fault_bad_fields
           ));
+    fault_counters();
+  endtask
+
+  // Check the port counters against the messages at the MDI
+  task automatic fault_counters();
+    bit [31:0] c[13];
+    bit [31:0] rx_lvl, tx_lvl;
+    int syncs, generals, dreqs;
     syncs = 0;
     generals = 0;
     dreqs = 0;
@@ -1078,8 +1096,10 @@
 
   // Firmware's MAC for the Delay_Req rate test, on port 0 in place of the lock tests' sender.
   // A Delay_Req is held back while a Delay_Resp reaches the port within about a microsecond of
-  // it, because the order of such a pair at the exchange is not known to the testbench.
+  // it, or an epoch pulse within 300 ns, because the testbench does not know the order of such
+  // a pair at the exchange.
   bit own_dreq_on = 0;
+  bit dreq_mode = 0;
   int own_dreq_sent = 0;
   int own_dreq_held = 0;
   initial begin
@@ -1108,6 +1128,14 @@
         if (truth.wire_log[i].msg.msg_type == MSG_DELAY_RESP &&
             truth.wire_log[i].at_fs - cfg.master_t0_fs > $time - US_FS)
           clash = 1;
+
+        // Keep the record away from an epoch pulse too, which may age its entry or not
+        if (fx_on && fx_epoch_fs.size() > 0) begin
+          longint period, phase;
+          period = (64'd1 << DDMTD_LOG2N) * T_FS;
+          phase = ($time + 64'd100_000_000 - (fx_epoch_fs[$] - cfg.master_t0_fs)) % period;
+          if (phase < 64'd300_000_000 || phase > period - 64'd300_000_000) clash = 1;
+        end
         if (clash) begin
           own_dreq_held++;
           next_cycle = cycles + 128;
@@ -1181,6 +1209,7 @@
     longint deadline, end_fs, next_snap_fs;
     int meas_us, n_snap;
 
+    dreq_mode = 1;
     meas_us = 600;
     void'($value$plusargs("MEAS_US=%d", meas_us));
     u_master.resp_late_pct = 30;
@@ -1206,7 +1235,7 @@
     if (cfg.preset) preset_time();
     else acquire_time();
 
-    // Restart the expectation at the commit that starts the time loop
+    // Start the expectation at the commit that starts the time loop
     fx_start();
     fx.dly_gate_ns = 0.0;
     fx.ofs_gate_ns = 0.0;
@@ -1216,7 +1245,7 @@
       start_time_loop();
       foreach (fx_epoch_fs[i]) begin
         if (fx_epoch_fs[i] - cfg.master_t0_fs > req_fs) begin
-          fx_ctrl.push_back('{fx_epoch_fs[i], FX_RESTART, 0});
+          fx_ctrl.push_back('{fx_epoch_fs[i], FX_GEN, 0});
           break;
         end
       end
@@ -1264,11 +1293,13 @@
     check(fx.outstanding() == 0, $sformatf("%0d entries left in the expected table",
                                            fx.outstanding()));
     dreq_judge_lock();
+    fault_counters();
     check(fx_count_errors == 0, $sformatf("%0d readings differ from the expectation",
                                           fx_count_errors));
   endtask
 
   task automatic fault_test_run();
+    fault_mon_on = 1;
     if (cfg.test.substr(0, 11) == "exch_timeout") fault_run_timeout();
     else if (cfg.test.substr(0, 8) == "dreq_rate") dreq_run();
     else fault_run_short();
