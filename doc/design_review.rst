@@ -306,8 +306,8 @@ already name.
        oldest, expiry after ``EXCH_TIMEOUT`` epochs and two new counters,
        at one RX and one TX record per cycle.
      - ``unit-exch`` and ``unit-exchm`` (out of order, late, duplicated,
-       lost, evicted, expired). A closed-loop lock test with Delay_Reqs at
-       twice the round-trip rate is not in CI yet.
+       lost, evicted, expired), and ``top-dreq_rate_2step``, a lock test with
+       Delay_Reqs at twice the round-trip rate and answers late and lost.
    * - C2
      - A third SOF while two TX frames were open reused a slot, so a record
        could carry another frame's timestamp. On the RX side a third open
