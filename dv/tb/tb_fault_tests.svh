@@ -583,7 +583,7 @@
   endfunction
 
   // Drain both FIFOs of port 0 and follow the servo state
-  task automatic fault_service();
+  task automatic fault_service_body();
     bit [31:0] lvl, sts;
     bit [31:0] w[4];
     for (int dir = 0; dir < 2; dir++) begin
@@ -606,6 +606,10 @@
     fault_state   = sts[2:0];
     fault_locked  = sts[4];
     fault_aligned = sts[5];
+  endtask
+
+  task automatic fault_service();
+    work(WORK_FAULT_SERVICE);
   endtask
 
   task automatic fault_serve(longint fs);

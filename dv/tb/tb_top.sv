@@ -286,15 +286,28 @@ module tb_top #(
     return 32'(mto_model_pkg::mk_gain(mant, shift));
   endfunction
 
-  // Run one APB4 transfer, sampling the read data in the middle of the access phase
-  task automatic apb(input bit write, input bit [11:0] addr, input bit [31:0] wdata,
-                     output bit [31:0] rdata, output bit err);
+  // Run APB4 transfers in one driver process. Every task is inlined into its
+  // caller when verilated, so the bus sequence lives here once and the tasks
+  // below only hand a request over.
+  bit        apb_req = 0;
+  bit        apb_done = 0;
+  bit        apb_write;
+  bit        apb_want_ok;
+  bit [11:0] apb_addr;
+  bit [31:0] apb_wdata;
+  bit [31:0] apb_rdata;
+  bit        apb_err;
+
+  always begin
+    wait (apb_req);
+
+    // Drive the setup and access phases, sampling the read data mid-access
     @(posedge clk);
     psel <= 1;
     penable <= 0;
-    pwrite <= write;
-    paddr <= addr;
-    pwdata <= wdata;
+    pwrite <= apb_write;
+    paddr <= apb_addr;
+    pwdata <= apb_wdata;
     @(posedge clk);
     penable <= 1;
     forever begin
@@ -302,24 +315,51 @@ module tb_top #(
       if (pready) break;
       @(posedge clk);
     end
-    rdata = prdata;
-    err   = pslverr;
+    apb_rdata = prdata;
+    apb_err   = pslverr;
     @(posedge clk);
     psel <= 0;
     penable <= 0;
+
+    // Report an error response where none was expected
+    if (apb_err && apb_want_ok) begin
+      if (apb_write) check(0, $sformatf("write 0x%03x = 0x%08x accepted without PSLVERR",
+                                        apb_addr, apb_wdata));
+      else check(0, $sformatf("read 0x%03x accepted without PSLVERR", apb_addr));
+    end
+
+    // Release the caller in the same time step
+    apb_done = 1;
+    wait (!apb_req);
+    apb_done = 0;
+  end
+
+  task automatic apb_xfer(input bit write, input bit [11:0] addr, input bit [31:0] wdata,
+                          input bit want_ok);
+    apb_write = write;
+    apb_addr = addr;
+    apb_wdata = wdata;
+    apb_want_ok = want_ok;
+    apb_req = 1;
+    wait (apb_done);
+    apb_req = 0;
+    wait (!apb_done);
+  endtask
+
+  task automatic apb(input bit write, input bit [11:0] addr, input bit [31:0] wdata,
+                     output bit [31:0] rdata, output bit err);
+    apb_xfer(write, addr, wdata, 0);
+    rdata = apb_rdata;
+    err   = apb_err;
   endtask
 
   task automatic wr(input bit [11:0] addr, input bit [31:0] data);
-    bit [31:0] unused;
-    bit err;
-    apb(1, addr, data, unused, err);
-    if (err) check(0, $sformatf("write 0x%03x = 0x%08x accepted without PSLVERR", addr, data));
+    apb_xfer(1, addr, data, 1);
   endtask
 
   task automatic rd(input bit [11:0] addr, output bit [31:0] data);
-    bit err;
-    apb(0, addr, 0, data, err);
-    if (err) check(0, $sformatf("read 0x%03x accepted without PSLVERR", addr));
+    apb_xfer(0, addr, 0, 1);
+    data = apb_rdata;
   endtask
 
   // Wait in core cycles
@@ -383,7 +423,7 @@ module tb_top #(
   endfunction
 
   // Drain both record FIFOs of port 0 and poll the servo status
-  task automatic service();
+  task automatic service_body();
     bit [31:0] lvl;
     bit [31:0] w[4];
     bit [31:0] sts;
@@ -431,7 +471,7 @@ module tb_top #(
   endtask
 
   // Print the loop state with the plant's view of it
-  task automatic report_status();
+  task automatic report_status_body();
     bit [31:0] sts, ffw_hi, ffw_lo, ofs_hi, ofs_lo, mpd, ph_err, res, port, fdet;
     real   tod_err;
     string s;
@@ -478,6 +518,43 @@ module tb_top #(
              " | plant: frequency %.4f ppm, TOD error %.1f ps", u_osc.frac_freq() * 1.0e6, tod_err
          )
          });
+  endtask
+
+  // Run the FIFO service and the status report in one worker process, for
+  // the same reason as the APB driver
+  localparam int WORK_SERVICE = 0;
+  localparam int WORK_FAULT_SERVICE = 1;
+  localparam int WORK_REPORT = 2;
+  bit work_req = 0;
+  bit work_done = 0;
+  int work_cmd;
+
+  always begin
+    wait (work_req);
+    case (work_cmd)
+      WORK_SERVICE:       service_body();
+      WORK_FAULT_SERVICE: fault_service_body();
+      default:            report_status_body();
+    endcase
+    work_done = 1;
+    wait (!work_req);
+    work_done = 0;
+  end
+
+  task automatic work(int cmd);
+    work_cmd = cmd;
+    work_req = 1;
+    wait (work_done);
+    work_req = 0;
+    wait (!work_done);
+  endtask
+
+  task automatic service();
+    work(WORK_SERVICE);
+  endtask
+
+  task automatic report_status();
+    work(WORK_REPORT);
   endtask
 
   // Service the FIFOs for a while
@@ -939,7 +1016,41 @@ module tb_top #(
     end
   end
 
-  // Run the firmware and the test sequence
+  // Run each test group in a process of its own after the identification.
+  // Every task is inlined into its caller when verilated, so one process holding all
+  // the groups becomes a single C++ function too large to compile quickly.
+  bit identified = 0;
+
+  function automatic bit group_test();
+    return burst_test() || reset_test_selected(cfg.test) || cfg.test == "irq_sources" ||
+      fault_test_selected(cfg.test);
+  endfunction
+
+  // Line-rate and merge tests
+  initial begin
+    wait (identified);
+    if (burst_test()) run_burst_test();
+  end
+
+  // Reset and step tests
+  initial begin
+    wait (identified);
+    if (reset_test_selected(cfg.test)) reset_test_run();
+  end
+
+  // Interrupt test
+  initial begin
+    wait (identified);
+    if (cfg.test == "irq_sources") irq_test_run();
+  end
+
+  // Exchange fault and Delay_Req rate tests
+  initial begin
+    wait (identified);
+    if (fault_test_selected(cfg.test)) fault_test_run();
+  end
+
+  // Run the firmware and the lock test sequence
   initial begin
     bit [31:0] data;
     int n;
@@ -997,17 +1108,9 @@ module tb_top #(
     check(data[3:0] == 4'(P) && data[12:8] == 5'(DDMTD_LOG2N) && data[22:16] == 7'(TS_FIFO_DEPTH),
           $sformatf("PARAMS reads 0x%08x", data));
 
-    // Line-rate and merge tests
-    if (burst_test()) run_burst_test();
-
-    // Reset and step tests
-    if (reset_test_selected(cfg.test)) reset_test_run();
-
-    // Interrupt test
-    if (cfg.test == "irq_sources") irq_test_run();
-
-    // Exchange fault and Delay_Req rate tests
-    if (fault_test_selected(cfg.test)) fault_test_run();
+    // Hand a test group over to its own process
+    identified = 1;
+    if (group_test()) wait (0);
 
     // Start the frequency loop
     configure(DDMTD_LOG2N);
