@@ -288,6 +288,12 @@ needs ``LOCK_CNT`` consecutive epochs with the phase error below
 loop is on. ``aligned`` needs ``locked`` and ``LOCK_CNT`` epochs with the
 residue of the TOD against the clock grid below ``ALIGN_THR``.
 
+Set ``UNLOCK_PH_THR`` to at least twice ``ALIGN_MAX``/alpha. Alignment moves
+the setpoint by up to ``ALIGN_MAX`` per epoch, and the phase loop lags such a
+ramp by about ``ALIGN_MAX``/alpha while it starts, so a lower threshold can
+clear ``locked`` when alignment begins. With the values below the lag is
+40 ps against an unlock threshold of 80 ps.
+
 Gains
 ^^^^^
 
@@ -323,7 +329,7 @@ Register              Value         Meaning
 ``ALIGN_MAX``         0x00800000    5 ps of alignment per epoch
 ``TRIM_MAX``          0x002A0000    About 1 ppm of TOD rate
 ``LOCK_PH_THR``       0x01000000    10 ps
-``UNLOCK_PH_THR``     0x04000000    40 ps
+``UNLOCK_PH_THR``     0x08000000    80 ps
 ``LOCK_OFS_THR``      0x00010000    1 ns
 ``UNLOCK_OFS_THR``    0x00100000    16 ns
 ``LOCK_CNT``          8             Epochs

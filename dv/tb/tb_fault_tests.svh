@@ -1161,15 +1161,16 @@
   end
 
   // Judge lock, alignment, outputs and timestamps as the lock tests do
-  task automatic dreq_judge_lock();
+  task automatic dreq_judge_lock(int lock_lost, int align_lost);
     note(per_stats.show());
     check(locked_fs > 0 && aligned_fs > 0, aligned_fs > 0 ? $sformatf(
           "locked %.1f us and aligned %.1f us after servo enable",
           fs_to_us(locked_fs - servo_on_fs),
           fs_to_us(aligned_fs - servo_on_fs)
           ) : "aligned before the end of the run");
-    check(lock_losses == 0 && align_losses == 0, $sformatf(
-          "no loss of lock (%0d) or alignment (%0d) after acquisition", lock_losses, align_losses));
+    check(lock_lost == 0 && align_lost == 0, $sformatf(
+          "no loss of lock (%0d) or alignment (%0d) from acquisition to the end of the traffic",
+          lock_lost, align_lost));
     check(per_stats.n >= 10 && per_stats.mean() <= 100.0 && per_stats.mean() >= -100.0, $sformatf(
           "periodic output mean %.2f ps within 100 ps over %0d edges", per_stats.mean(), per_stats.n
           ));
@@ -1212,6 +1213,7 @@
     bit [31:0] irq_bits;
     longint deadline, end_fs, next_snap_fs;
     int meas_us, n_snap;
+    int lock_lost, align_lost;
 
     dreq_mode = 1;
     meas_us = 600;
@@ -1274,7 +1276,10 @@
       end
     end
 
-    // Stop and let the unanswered entries expire
+    // Stop and let the unanswered entries expire. The exchange timeout then
+    // takes the servo to holdover, so lock is judged up to this point.
+    lock_lost  = lock_losses;
+    align_lost = align_losses;
     traffic_on = 0;
     note("traffic off, waiting for the table to empty");
     serve_for(FAULT_TIMEOUT * (64'd1 << DDMTD_LOG2N) * T_FS + 30 * US_FS);
@@ -1296,7 +1301,7 @@
           fx.cnt[XK_DREQ_EXPIRE]));
     check(fx.outstanding() == 0, $sformatf("%0d entries left in the expected table",
                                            fx.outstanding()));
-    dreq_judge_lock();
+    dreq_judge_lock(lock_lost, align_lost);
     fault_counters();
     check(fx_count_errors == 0, $sformatf("%0d readings differ from the expectation",
                                           fx_count_errors));

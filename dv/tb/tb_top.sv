@@ -646,7 +646,7 @@ module tb_top #(
     wr(A_ALIGN_MAX, 32'h0080_0000);
     wr(A_TRIM_MAX, 32'h002A_0000);
     wr(A_LOCK_PH_THR, 32'h0100_0000);
-    wr(A_UNLOCK_PH_THR, 32'h0400_0000);
+    wr(A_UNLOCK_PH_THR, 32'h0800_0000);
     wr(A_LOCK_OFS_THR, 32'h0001_0000);
     wr(A_UNLOCK_OFS_THR, 32'h0010_0000);
     wr(A_LOCK_CNT, 8);

@@ -211,16 +211,47 @@ module tb_exchm;
   logic nx_reseed;
   logic nx_epoch;
 
+  // Pack records in one worker process, for the same reason as the step below
+  bit   put_req = 0;
+  bit   put_done = 0;
+  bit   put_is_tx;
+  int   put_port;
+  msg_t put_msg;
+
+  always begin
+    wait (put_req);
+    if (put_is_tx) begin
+      if (nx_tx_valid[put_port])
+        $fatal(1, "tb_exchm: two TX records on port %0d in one cycle", put_port);
+      nx_tx_valid[put_port] = 1;
+      nx_tx_rec[put_port]   = tx_pack(put_msg);
+    end else begin
+      if (nx_rx_valid[put_port])
+        $fatal(1, "tb_exchm: two RX records on port %0d in one cycle", put_port);
+      nx_rx_valid[put_port] = 1;
+      nx_rx_rec[put_port]   = rx_pack(put_msg);
+    end
+    put_done = 1;
+    wait (!put_req);
+    put_done = 0;
+  end
+
+  task automatic put(bit is_tx, int port, msg_t m);
+    put_is_tx = is_tx;
+    put_port = port;
+    put_msg = m;
+    put_req = 1;
+    wait (put_done);
+    put_req = 0;
+    wait (!put_done);
+  endtask
+
   task automatic put_rx(int port, msg_t m);
-    if (nx_rx_valid[port]) $fatal(1, "tb_exchm: two RX records on port %0d in one cycle", port);
-    nx_rx_valid[port] = 1;
-    nx_rx_rec[port]   = rx_pack(m);
+    put(0, port, m);
   endtask
 
   task automatic put_tx(int port, msg_t m);
-    if (nx_tx_valid[port]) $fatal(1, "tb_exchm: two TX records on port %0d in one cycle", port);
-    nx_tx_valid[port] = 1;
-    nx_tx_rec[port]   = tx_pack(m);
+    put(1, port, m);
   endtask
 
   function automatic exch_cfg_t model_cfg();
@@ -299,8 +330,29 @@ module tb_exchm;
     end
   endtask
 
-  // Advance one cycle with the inputs set so far
+  // Advance cycles in one worker process. Every task is inlined into its
+  // caller when verilated, and one copy of the step at each of its call
+  // sites made a C++ function too large to compile quickly.
+  bit step_req = 0;
+  bit step_done = 0;
+
+  always begin
+    wait (step_req);
+    step_body();
+    step_done = 1;
+    wait (!step_req);
+    step_done = 0;
+  end
+
   task automatic step();
+    step_req = 1;
+    wait (step_done);
+    step_req = 0;
+    wait (!step_done);
+  endtask
+
+  // Advance one cycle with the inputs set so far
+  task automatic step_body();
     exch_cfg_t c;
     for (int p = 0; p < P; p++) begin
       s_rx_rec[`MTO_RXR_W*p+:`MTO_RXR_W] = nx_rx_rec[p];
