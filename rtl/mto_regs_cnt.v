@@ -24,25 +24,47 @@ module mto_regs_cnt #(
   localparam PORT_USED = 13;
   localparam EXCH_USED = `MTO_RM_XCNT_KCOUNT;
   localparam CAND_USED = `MTO_RM_CXCNT_KCOUNT;
-  localparam EXCH_SLOTS = 16;
   localparam CXCNT_OFFSETS = 7;
 
-  wire [32*PORT_SLOTS*MAX_PORTS-1:0] port_counts;
-  wire [          32*EXCH_SLOTS-1:0] exch_counts;
-  wire [          32*EXCH_SLOTS-1:0] cand_counts;
+  // One bank of 16 slots for every port, then the XCNT and CXCNT banks
+  localparam EXCH_BANK = MAX_PORTS;
+  localparam CAND_BANK = MAX_PORTS + 1;
+  localparam BANKS = MAX_PORTS + 2;
 
-  genvar p;
+  wire [PORT_SLOTS*BANKS-1:0]    bank_inc;
+  wire [32*PORT_SLOTS*BANKS-1:0] bank_counts;
+
+  // Gather the increment vectors
+  assign bank_inc[PORT_SLOTS*EXCH_BANK+:2*PORT_SLOTS] = {
+    {(PORT_SLOTS - CAND_USED) {1'b0}},
+    cand_cnt_inc[CAND_USED-1:0],
+    {(PORT_SLOTS - EXCH_USED) {1'b0}},
+    cnt_inc_exch[EXCH_USED-1:0]
+  };
+
+  genvar b;
   genvar k;
   generate
-    // Per-port counters, unused slots read as zero
-    for (p = 0; p < MAX_PORTS; p = p + 1) begin : g_port
+    // Port increments, absent ports tied low
+    for (b = 0; b < MAX_PORTS; b = b + 1) begin : g_port_inc
+      if (b < NUM_PORTS) begin : g_on
+        assign bank_inc[PORT_SLOTS*b+:PORT_SLOTS] = cnt_inc_port[16*b+:16];
+      end else begin : g_off
+        assign bank_inc[PORT_SLOTS*b+:PORT_SLOTS] = {PORT_SLOTS{1'b0}};
+      end
+    end
+
+    // Counters, unused slots read as zero
+    for (b = 0; b < BANKS; b = b + 1) begin : g_bank
       for (k = 0; k < PORT_SLOTS; k = k + 1) begin : g_cnt
-        if (p < NUM_PORTS && k < PORT_USED) begin : g_used
+        if ((b < NUM_PORTS && k < PORT_USED) ||
+            (b == EXCH_BANK && k < EXCH_USED) ||
+            (b == CAND_BANK && k < CAND_USED)) begin : g_used
           reg  [31:0] count_reg;
           wire [31:0] count_next;
           wire        step;
 
-          assign step       = cnt_inc_port[16*p+k] && !(&count_reg);
+          assign step       = bank_inc[PORT_SLOTS*b+k] && !(&count_reg);
           assign count_next = step ? count_reg + 32'd1 : count_reg;
 
           always @(posedge clk) begin
@@ -53,62 +75,12 @@ module mto_regs_cnt #(
             end
           end
 
-          assign port_counts[32*(PORT_SLOTS*p+k)+:32] = count_reg;
+          assign bank_counts[32*(PORT_SLOTS*b+k)+:32] = count_reg;
         end else begin : g_unused
-          if (p < NUM_PORTS) begin : g_tied
-            wire unused_inc = cnt_inc_port[16*p+k];
-          end
-          assign port_counts[32*(PORT_SLOTS*p+k)+:32] = 32'd0;
+          wire unused_inc = bank_inc[PORT_SLOTS*b+k];
+          assign bank_counts[32*(PORT_SLOTS*b+k)+:32] = 32'd0;
         end
       end
-    end
-
-    // Exchange counters
-    for (k = 0; k < EXCH_USED; k = k + 1) begin : g_exch
-      reg  [31:0] count_reg;
-      wire [31:0] count_next;
-      wire        step;
-
-      assign step       = cnt_inc_exch[k] && !(&count_reg);
-      assign count_next = step ? count_reg + 32'd1 : count_reg;
-
-      always @(posedge clk) begin
-        if (rst) begin
-          count_reg <= 32'd0;
-        end else begin
-          count_reg <= count_next;
-        end
-      end
-
-      assign exch_counts[32*k+:32] = count_reg;
-    end
-
-    // Candidate channel counters
-    for (k = 0; k < CAND_USED; k = k + 1) begin : g_cand
-      reg  [31:0] count_reg;
-      wire [31:0] count_next;
-      wire        step;
-
-      assign step       = cand_cnt_inc[k] && !(&count_reg);
-      assign count_next = step ? count_reg + 32'd1 : count_reg;
-
-      always @(posedge clk) begin
-        if (rst) begin
-          count_reg <= 32'd0;
-        end else begin
-          count_reg <= count_next;
-        end
-      end
-
-      assign cand_counts[32*k+:32] = count_reg;
-    end
-
-    // Slots past the last counter are never selected by a decoded read
-    for (k = EXCH_USED; k < EXCH_SLOTS; k = k + 1) begin : g_exch_pad
-      assign exch_counts[32*k+:32] = 32'd0;
-    end
-    for (k = CAND_USED; k < EXCH_SLOTS; k = k + 1) begin : g_cand_pad
-      assign cand_counts[32*k+:32] = 32'd0;
     end
   endgenerate
 
@@ -139,13 +111,9 @@ module mto_regs_cnt #(
   assign cand_count = cand_count_reg;
 
   // Select one counter
-  wire [31:0] port_word;
-  wire [31:0] exch_word;
-  wire [31:0] cand_word;
+  wire [3:0] rd_bank;
 
-  assign port_word = port_counts[32*{rd_port, rd_index}+:32];
-  assign exch_word = exch_counts[32*rd_index+:32];
-  assign cand_word = cand_counts[32*rd_index+:32];
-  assign rd_data   = rd_cand ? cand_word : (rd_exch ? exch_word : port_word);
+  assign rd_bank = rd_cand ? CAND_BANK[3:0] : (rd_exch ? EXCH_BANK[3:0] : {1'b0, rd_port});
+  assign rd_data = bank_counts[32*{rd_bank, rd_index}+:32];
 
 endmodule

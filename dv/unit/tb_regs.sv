@@ -1345,31 +1345,16 @@ module tb_regs;
   int          preset_index;
   logic [31:0] preset_value;
 
-  for (genvar gp = 0; gp < P; gp++) begin : g_preset_port
-    for (genvar gk = 0; gk < PORT_COUNTERS; gk++) begin : g_preset_cnt
+  // Banks 0 to 7 are the ports, 8 and 9 the XCNT and CXCNT counters
+  for (genvar gb = 0; gb < 10; gb++) begin : g_preset_bank
+    localparam int OWNER = gb == 8 ? PRESET_EXCH : (gb == 9 ? PRESET_CAND : gb);
+    localparam int USED = gb == 8 ? EXCH_COUNTERS : (gb == 9 ? CAND_COUNTERS : (gb < P ? PORT_COUNTERS : 0));
+    for (genvar gk = 0; gk < USED; gk++) begin : g_preset_cnt
       always @(preset_event) begin
-        if (preset_port == gp && preset_index == gk) begin
-          force dut.u_cnt.g_port[gp].g_cnt[gk].g_used.count_reg = preset_value;
-          release dut.u_cnt.g_port[gp].g_cnt[gk].g_used.count_reg;
+        if (preset_port == OWNER && preset_index == gk) begin
+          force dut.u_cnt.g_bank[gb].g_cnt[gk].g_used.count_reg = preset_value;
+          release dut.u_cnt.g_bank[gb].g_cnt[gk].g_used.count_reg;
         end
-      end
-    end
-  end
-
-  for (genvar gk = 0; gk < EXCH_COUNTERS; gk++) begin : g_preset_exch
-    always @(preset_event) begin
-      if (preset_port == PRESET_EXCH && preset_index == gk) begin
-        force dut.u_cnt.g_exch[gk].count_reg = preset_value;
-        release dut.u_cnt.g_exch[gk].count_reg;
-      end
-    end
-  end
-
-  for (genvar gk = 0; gk < CAND_COUNTERS; gk++) begin : g_preset_cand
-    always @(preset_event) begin
-      if (preset_port == PRESET_CAND && preset_index == gk) begin
-        force dut.u_cnt.g_cand[gk].count_reg = preset_value;
-        release dut.u_cnt.g_cand[gk].count_reg;
       end
     end
   end
