@@ -77,49 +77,7 @@ module tb_exch;
   logic               sts_ref_valid;
   logic [  CNT_W-1:0] cand_cnt_inc;
 
-  mto_exch #(
-      .NUM_PORTS(P)
-  ) dut (
-      .clk               (clk),
-      .rst               (rst),
-      .cfg_ref_port      (cfg_ref_port),
-      .cfg_domain        (cfg_domain),
-      .cfg_master_id     (cfg_master_id),
-      .cfg_own_clock_id  (cfg_own_clock_id),
-      .cfg_asym          (cfg_asym),
-      .cfg_dly_gate      (cfg_dly_gate),
-      .cfg_ofs_gate      (cfg_ofs_gate),
-      .cfg_reseed_cnt    (cfg_reseed_cnt),
-      .cfg_dly_filt      (cfg_dly_filt),
-      .cfg_gen           (cfg_gen),
-      .cfg_cand_en       (cfg_cand_en),
-      .cfg_cand_port     (cfg_cand_port),
-      .cfg_cand_master_id(cfg_cand_master_id),
-      .cfg_exch_timeout  (cfg_exch_timeout),
-      .cfg_rx_lat        (cfg_rx_lat),
-      .cfg_tx_lat        (cfg_tx_lat),
-      .epoch             (epoch),
-      .tod_step          (1'b0),
-      .reseed            (reseed),
-      .s_rx_valid        (s_rx_valid),
-      .s_rx_rec          (s_rx_rec),
-      .s_tx_valid        (s_tx_valid),
-      .s_tx_rec          (s_tx_rec),
-      .ofs_valid         (ofs_valid),
-      .ofs               (ofs),
-      .sts_ofs           (sts_ofs),
-      .sts_mpd           (sts_mpd),
-      .sts_ofs_big       (sts_ofs_big),
-      .sts_big_sec       (sts_big_sec),
-      .sts_big_ns        (sts_big_ns),
-      .cnt_inc           (cnt_inc),
-      .cand_ofs_valid    (cand_ofs_valid),
-      .sts_cand_valid    (sts_cand_valid),
-      .sts_cand_ofs      (sts_cand_ofs),
-      .sts_cand_mpd      (sts_cand_mpd),
-      .sts_ref_valid     (sts_ref_valid),
-      .cand_cnt_inc      (cand_cnt_inc)
-  );
+  `include "unit/tb_exch_dut.svh"
 
   always #1.28 clk = ~clk;
 
