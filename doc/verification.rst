@@ -159,16 +159,16 @@ Register              Value               Reason
 ``TIME_KP``           mant 1, shift 2     1/4 of each offset
 ``TIME_KI``           mant 1, shift N-25  1/64 of the full-rate correction
 ``ALIGN_GAIN``        mant 1, shift 3     1/8 of the residue per epoch
-``ALIGN_MAX``         0x00800000          5 ps per epoch, so the setpoint
-                                          ramp stays below about 60 ps of
-                                          tracking error, and 0.5 cycle is
-                                          removed in 256 epochs
+``ALIGN_MAX``         0x00800000          5 ps per epoch, so the phase
+                                          loop lags the setpoint ramp by
+                                          about 40 ps (5 ps / alpha), and
+                                          0.5 cycle is removed in 256 epochs
 ``FFW_MAX``           0x0D1B7176          200 ppm
 ``FFW_DMAX``          0x80000000          7.6 ppm per epoch
 ``SLEW_MAX``          0x00100000          16 ns per epoch
 ``TRIM_MAX``          0x002A0000          about 1 ppm of the TOD rate
 ``LOCK_PH_THR``       0x01000000          10 ps, above the phase noise
-``UNLOCK_PH_THR``     0x04000000          40 ps
+``UNLOCK_PH_THR``     0x08000000          80 ps, twice the ramp lag
 ``LOCK_OFS_THR``      0x00010000          1 ns
 ``UNLOCK_OFS_THR``    0x00100000          16 ns
 ``ALIGN_THR``         0x01000000          10 ps
