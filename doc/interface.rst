@@ -114,6 +114,14 @@ Push into a full record FIFO                    Record dropped and counted,
                                                 same cycle
 TOD capture in a step cycle                     Captures the TOD of the
                                                 current cycle (pre-step)
+Commit applied at an epoch of reference loss    The commit is applied
+                                                first, and the update of
+                                                that epoch judges the
+                                                reference and updates the
+                                                loops with the new bank.
+                                                Holdover starts in cycle
+                                                E + 64 under the new
+                                                limits
 Counter increment at saturation                 Stays at 0xFFFFFFFF
 ==============================================  ==========================
 

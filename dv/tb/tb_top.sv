@@ -49,6 +49,7 @@ module tb_top #(
   localparam bit [11:0] A_ALIGN_THR = 12'h0A0;
   localparam bit [11:0] A_UNALIGN_THR = 12'h0A4;
   localparam bit [11:0] A_DLY_FILT = 12'h0B4;
+  localparam bit [11:0] A_EXCH_TIMEOUT = 12'h0B8;
   localparam bit [11:0] A_DGL_WIN = 12'h0BC;
   localparam bit [11:0] A_STEP_SEC_HI = 12'h0C4;
   localparam bit [11:0] A_STEP_SEC_LO = 12'h0C8;
@@ -61,12 +62,18 @@ module tb_top #(
   localparam bit [11:0] A_PER_START_NS = 12'h0E4;
   localparam bit [11:0] A_PER_PERIOD = 12'h0E8;
   localparam bit [11:0] A_PER_WIDTH = 12'h0EC;
+  localparam bit [11:0] A_CAND_CTRL = 12'h0F0;
+  localparam bit [11:0] A_CAND_MASTER_ID_HI = 12'h0F4;
+  localparam bit [11:0] A_CAND_MASTER_ID_LO = 12'h0F8;
+  localparam bit [11:0] A_CAND_MASTER_PORT = 12'h0FC;
   localparam bit [11:0] A_RX_LAT0 = 12'h100;
   localparam bit [11:0] A_TX_LAT0 = 12'h104;
   localparam bit [11:0] A_ASYM0 = 12'h108;
   localparam bit [11:0] A_SERVO_STS = 12'h200;
   localparam bit [11:0] A_FFW_HI = 12'h204;
   localparam bit [11:0] A_FFW_LO = 12'h208;
+  localparam bit [11:0] A_TRIM_HI = 12'h20C;
+  localparam bit [11:0] A_TRIM_LO = 12'h210;
   localparam bit [11:0] A_OFFSET_HI = 12'h214;
   localparam bit [11:0] A_OFFSET_LO = 12'h218;
   localparam bit [11:0] A_MPD = 12'h21C;
@@ -74,10 +81,16 @@ module tb_top #(
   localparam bit [11:0] A_RESIDUE = 12'h224;
   localparam bit [11:0] A_BIG_OFS_SEC = 12'h228;
   localparam bit [11:0] A_BIG_OFS_NS = 12'h22C;
+  localparam bit [11:0] A_CAND_STS = 12'h230;
+  localparam bit [11:0] A_CAND_OFS_HI = 12'h234;
+  localparam bit [11:0] A_CAND_OFS_LO = 12'h238;
   localparam bit [11:0] A_PORT_STS0 = 12'h240;
   localparam bit [11:0] A_FDET0 = 12'h260;
+  localparam bit [11:0] A_PSTEP_HI = 12'h280;
+  localparam bit [11:0] A_PSTEP_LO = 12'h284;
   localparam bit [11:0] A_CNT0 = 12'h800;
   localparam bit [11:0] A_XCNT = 12'hA00;
+  localparam bit [11:0] A_CXCNT = 12'hA40;
   localparam bit [11:0] A_RXREC0 = 12'hC00;
   localparam bit [11:0] A_RXLVL0 = 12'hC10;
   localparam bit [11:0] A_TXREC0 = 12'hC20;
@@ -997,6 +1010,7 @@ module tb_top #(
 
     // Start the frequency loop
     configure(DDMTD_LOG2N);
+    if (reconfig_test_selected(cfg.test)) reconfig_setup();
     commit(0);
     servo_on_fs = $time;
     traffic_on  = 1;
@@ -1009,6 +1023,9 @@ module tb_top #(
       acquire_time();
     end
     start_time_loop();
+
+    // Reconfiguration tests
+    if (reconfig_test_selected(cfg.test)) reconfig_test_run();
 
     // Track until the measurement window is over
     run_end_fs = longint'(cfg.run_us) * 64'd1_000_000_000;
@@ -1132,5 +1149,6 @@ module tb_top #(
   `include "tb_burst_tests.svh"
   `include "tb_reset_tests.svh"
   `include "tb_irq_tests.svh"
+  `include "tb_reconfig_tests.svh"
 
 endmodule
