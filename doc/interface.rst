@@ -183,12 +183,15 @@ k    Name               Counts
 5    RX_RUNT            RX frames with status RUNT
 6    RX_MALFORMED       RX frames with status MALFORMED
 7    RX_GENERAL         RX general messages passed to the exchange
-8    RX_ORPHAN          SFD items or results dropped without a partner
+8    RX_ORPHAN          SFD items or results dropped without a partner,
+                        and OK frames that started less than 9 words after
+                        the last timestamped SOF
 9    TX_SEEN            TX event records offered to the record FIFO
 10   TX_DROP            TX event records dropped because the FIFO was full
 11   TX_READ            TX records popped
 12   TX_BAD             TX frames with status BAD_FCS, ABORT, RUNT or
-                        MALFORMED
+                        MALFORMED, and frames that started while two
+                        earlier frames held both timestamp slots
 ===  =================  ==================================================
 
 Slots k = 13 to 15 have no counter and read as zero.
@@ -299,3 +302,6 @@ every value is legal. Access SH is a shadow-bank field: reads return the
 shadow value, and the active value takes effect at the commit. Access RW is
 an ordinary read-write field, and W1C a sticky status field that you clear by
 writing 1. The C header ``sw/mto_regs.h`` is generated from the same table.
+A reset value can depend on a parameter, as ``DGL_WIN`` does with 2^(N-6),
+and the header then gives it as a macro of the parameter
+(``MTO_DGL_WIN_WIN_RESET(n)``).

@@ -48,6 +48,8 @@ module tb_top #(
   localparam bit [11:0] A_LOCK_CNT = 12'h09C;
   localparam bit [11:0] A_ALIGN_THR = 12'h0A0;
   localparam bit [11:0] A_UNALIGN_THR = 12'h0A4;
+  localparam bit [11:0] A_DLY_GATE = 12'h0A8;
+  localparam bit [11:0] A_RESEED_CNT = 12'h0B0;
   localparam bit [11:0] A_DLY_FILT = 12'h0B4;
   localparam bit [11:0] A_EXCH_TIMEOUT = 12'h0B8;
   localparam bit [11:0] A_DGL_WIN = 12'h0BC;
@@ -515,12 +517,12 @@ module tb_top #(
       check(0, $sformatf("commit accepted (refused, field word 0x%02x)", sts[15:8]));
       return;
     end
-    deadline = $time + 64'd50_000_000_000;
+    deadline = $time + 2 * (longint'(1) << DDMTD_LOG2N) * 64'd2_560_000 + 64'd10_000_000_000;
     do begin
       idle(64);
       rd(A_COMMIT_STS, sts);
     end while (!sts[2] && $time < deadline);
-    if (!sts[2]) check(0, "commit applied within 50 us");
+    if (!sts[2]) check(0, "commit applied within two epochs");
   endtask
 
   // Step the TOD by a signed amount in 2^-16 ns
@@ -543,6 +545,7 @@ module tb_top #(
 
   // Program the shadow bank for the frequency loop
   task automatic configure(int n);
+    bit [31:0] dgl_win;
     wr(A_CTRL, 32'h1);
     wr(A_REF_PORT, 0);
     wr(A_DOMAIN, 32'(cfg.domain));
@@ -585,7 +588,14 @@ module tb_top #(
     wr(A_ALIGN_THR, 32'h0100_0000);
     wr(A_UNALIGN_THR, 32'h0400_0000);
     wr(A_DLY_FILT, 3);
-    wr(A_DGL_WIN, 1 << (n - 6));
+    // Program the deglitch window only when asked, and otherwise check its reset value
+    if ($test$plusargs("PROGRAM_DGL_WIN")) begin
+      wr(A_DGL_WIN, 1 << (n - 6));
+    end else begin
+      rd(A_DGL_WIN, dgl_win);
+      check(dgl_win == 32'(1 << (n - 6)), $sformatf("DGL_WIN resets to 2^(N-6) = %0d (read %0d)",
+                                                    1 << (n - 6), dgl_win));
+    end
     wr(A_PPS_WIDTH, 1000);
     wr(A_PER_PERIOD, 32'(PER_PERIOD_NS));
     wr(A_PER_WIDTH, 64);
@@ -1008,6 +1018,9 @@ module tb_top #(
     // Interrupt test
     if (cfg.test == "irq_sources") irq_test_run();
 
+    // Exchange fault and Delay_Req rate tests
+    if (fault_test_selected(cfg.test)) fault_test_run();
+
     // Start the frequency loop
     configure(DDMTD_LOG2N);
     if (reconfig_test_selected(cfg.test)) reconfig_setup();
@@ -1149,6 +1162,7 @@ module tb_top #(
   `include "tb_burst_tests.svh"
   `include "tb_reset_tests.svh"
   `include "tb_irq_tests.svh"
+  `include "tb_fault_tests.svh"
   `include "tb_reconfig_tests.svh"
 
 endmodule
