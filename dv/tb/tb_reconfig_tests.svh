@@ -45,6 +45,7 @@
     longint trim;
     bit pstep_ok;
     longint pstep;
+    longint residue;
     bit [31:0] xcnt_pre;
     bit [31:0] xcnt_post;
     longint ofs_pre;
@@ -62,6 +63,7 @@
   bit rc_link1 = 0;
   bit rc_watch_lock = 0;
   bit rc_watch_align = 0;
+  bit rc_trace = 0;
   longint rc_e0 = -1;
   int rc_off_grid = 0;
   rc_limits_t rc_lim;
@@ -484,7 +486,7 @@
   initial begin
     tb_config c;
     c = get_config();
-    if (c.test == "reconfig_rollover") c.master_t0_fs = 64'd999_998_500_000_000_000;
+    if (c.test == "reconfig_rollover") c.master_t0_fs = 64'd999_999_400_000_000_000;
     if (c.test == "reconfig_switchover" && P > 1) begin
       port_clk_own[RC_L1] = 1;
       rc_link1 = 1;
@@ -702,7 +704,7 @@
   endfunction
 
   // Reads after each epoch, in the order the results are taken
-  localparam bit [11:0] RC_POST_ADDRS[11] = '{
+  localparam bit [11:0] RC_POST_ADDRS[12] = '{
       A_SERVO_STS,
       A_GEN,
       A_IRQ_STATUS,
@@ -713,7 +715,8 @@
       A_TRIM_LO,
       A_XCNT + 12'd28,
       A_OFFSET_HI,
-      A_OFFSET_LO
+      A_OFFSET_LO,
+      A_RESIDUE
   };
 
   // Pick the next job: reads before and after each epoch, the records, then the test's requests
@@ -768,12 +771,14 @@
   // Print the loop state from the reads of the epoch, next to the plant's view
   function automatic void rc_report(rc_epoch_t e);
     note($sformatf(
-         "state %0d locked %0d aligned %0d ffw %.4f ppm phase error %.2f ps offset %.1f ps pending step %.3f ns | plant: frequency %.4f ppm, TOD error %.1f ps",
+         "epoch %0d state %0d locked %0d aligned %0d ffw %.4f ppm phase error %.2f ps residue %.2f ps offset %.1f ps pending step %.3f ns | plant: frequency %.4f ppm, TOD error %.1f ps",
+         rc_job_k,
          e.sts[2:0],
          e.sts[4],
          e.sts[5],
          real'(e.ffw) * 2.0 ** (-48) * 1.0e6,
          real'(e.phase_err) * 2560.0 / 4294967296.0,
+         real'(e.residue) * 2560.0 / 4294967296.0,
          real'(e.ofs_post) * 1000.0 / 65536.0,
          real'(e.pstep) / 4294967296.0,
          u_osc.frac_freq() * 1.0e6,
@@ -810,7 +815,8 @@
       e.trim = longint'($signed({rc_job_rdata[6][7:0], rc_job_rdata[7]}));
       e.xcnt_post = rc_job_rdata[8];
       e.ofs_post = longint'({rc_job_rdata[9], rc_job_rdata[10]});
-      n = 11;
+      e.residue = longint'($signed(rc_job_rdata[11]));
+      n = 12;
       if (rc_read_pstep) begin
         e.pstep = longint'({rc_job_rdata[n], rc_job_rdata[n+1]});
         e.pstep_ok = !rc_job_err[n] && !rc_job_err[n+1];
@@ -836,7 +842,7 @@
           end
         end
       end
-      if ($time >= rc_next_report_fs) begin
+      if ($time >= rc_next_report_fs || rc_trace) begin
         rc_report(e);
         rc_next_report_fs = $time + 100 * RC_US;
       end
@@ -1053,6 +1059,9 @@
   // Score the timestamps and the periodic output for a while
   task automatic rc_measure(string what, int epochs);
     real tod_err;
+
+    // Start once the periodic output has begun, which is 300 us after the time loop
+    while ($time + cfg.master_t0_fs < per_start_fs + 10 * RC_US) rc_epochs(1);
     foreach (rc_rx[p]) rc_rx[p] = new($sformatf("port %0d RX timestamps", p));
     foreach (rc_tx[p]) rc_tx[p] = new($sformatf("port %0d TX timestamps", p));
     rc_per = new("periodic output");
@@ -1210,19 +1219,25 @@
               wrong - rc_asym0());
   endtask
 
-  // RX latency re-trim and TX latency change while locked
-  task automatic rc_test_latency();
-    longint rx_wrong, tx_old, tx_new;
-    int sent;
-
-    // The RX latency register starts 20 ns below the PHY
+  // RX latency re-trim that corrects a register set 20 ns short of the PHY
+  task automatic rc_test_rx_lat();
+    longint rx_wrong;
     rx_wrong = rc_rx_lat0() - 20 * RC_NS_UNITS;
     rc_epochs(20);
     rc_expect_tod_error("with RX_LAT 20 ns below the PHY", -10000.0, 1000.0);
     rc_retrim("RX re-trim", A_RX_LAT0, rc_rx_lat0(), rc_pstep_of(rc_rx_lat0() - rx_wrong, 0, 0),
               (rx_wrong - rc_rx_lat0()) / 2);
+  endtask
 
-    // The TX PHY gets 5.12 ns slower after a Delay_Req has left, and the loop absorbs it
+  // TX PHY 5.12 ns slower, absorbed by the time loop, then TX_LAT set to the PHY's new value
+  task automatic rc_test_tx_lat();
+    longint tx_old, tx_new, start_fs;
+    bit [31:0] status;
+    int sent;
+
+    // Change the PHY after a Delay_Req has left, so that no frame is in flight
+    rc_epochs(10);
+    rq_wr(A_IRQ_STATUS, 32'h0000_FFFF);
     sent = dreq_sent;
     wait (dreq_sent != sent);
     idle(100);
@@ -1231,9 +1246,14 @@
     tx_new = rc_tx_lat0();
     note("TX PHY latency of the plant now 33.745 ns");
 
-    // The delay filter takes about 20 Delay_Req to follow
-    rc_epochs(120);
-    rc_expect_tod_error("with TX_LAT 5.12 ns below the PHY", 2560.0, 500.0);
+    // Wait for the delay filter and the time loop to take the slave 2.56 ns ahead
+    start_fs = $time;
+    rc_epochs(100);
+    rc_wait_aligned("with the slower TX PHY", 500 * RC_US);
+    rc_expect_tod_error("with TX_LAT 5.12 ns below the PHY", 2560.0, 300.0);
+    rq_rd(A_IRQ_STATUS, status);
+    note($sformatf("while the time loop took up the PHY change: IRQ_STATUS 0x%08x (%s)", status,
+                   status[1] ? "lock lost on the way" : "lock held"));
     rc_retrim("TX change", A_TX_LAT0, tx_new, rc_pstep_of(0, tx_new - tx_old, 0), (tx_new - tx_old)
               / 2);
   endtask
@@ -1527,10 +1547,11 @@
         rc_setup(A_ASYM0, rc_asym0() + 64 * RC_NS_UNITS);
         rc_read_pstep = 1;
       end
-      "reconfig_latency": begin
+      "reconfig_rx_lat": begin
         rc_setup(A_RX_LAT0, rc_rx_lat0() - 20 * RC_NS_UNITS);
         rc_read_pstep = 1;
       end
+      "reconfig_tx_lat": rc_read_pstep = 1;
       "reconfig_switchover": begin
         rc_setup(A_ASYM0, rc_asym0() + 64 * RC_NS_UNITS);
         rc_setup(A_RX_LAT0 + 12'h10, RC_RX_PHY1_FS * 65536 / FS_PER_NS);
@@ -1560,14 +1581,25 @@
     rc_lim.ffw_dmax = 64'h8000_0000;
     rc_lim_prev = rc_lim;
     rc_plan();
+    rc_trace = $test$plusargs("RC_TRACE");
     foreach (rc_setup_addr[i]) wr(rc_setup_addr[i], rc_setup_data[i]);
     rc_ffw_armed = 1;
   endtask
 
-  // Run the reconfiguration test named by +TEST, once the time loop is on
-  task automatic reconfig_test_run();
-    longint deadline;
+  bit rc_go = 0;
+  bit rc_started = 0;
+  bit rc_test_done = 0;
 
+  // Hand over to the test named by +TEST once the time loop is on. The tests run in their own
+  // processes rather than in the caller's, which keeps the caller small enough to compile.
+  task automatic reconfig_test_run();
+    rc_go = 1;
+    wait (rc_test_done);
+  endtask
+
+  initial begin
+    longint deadline;
+    wait (rc_go);
     rc_tod_armed = 1;
     note("TOD monitor armed");
     wait (rc_e0 >= 0);
@@ -1576,18 +1608,84 @@
     while (!rc_aligned_now() && $time < deadline) rc_epochs(1);
     check(rc_aligned_now(), $sformatf("locked and aligned %.1f us after the servo enable",
                                       real'($time - servo_on_fs) * 1.0e-9));
-
     case (cfg.test)
-      "reconfig_gain":        rc_test_gain();
-      "reconfig_asym":        rc_test_asym();
-      "reconfig_latency":     rc_test_latency();
-      "reconfig_switchover":  rc_test_switchover();
-      "reconfig_refused":     rc_test_refused();
-      "reconfig_commit_loss": rc_test_commit_loss();
-      "reconfig_rollover":    rc_test_rollover();
-      default:                check(0, {"unknown test ", cfg.test});
+      "reconfig_gain", "reconfig_asym", "reconfig_rx_lat", "reconfig_tx_lat", "reconfig_switchover",
+          "reconfig_refused", "reconfig_commit_loss", "reconfig_rollover":
+      rc_started = 1;
+      default: begin
+        check(0, {"unknown test ", cfg.test});
+        rc_test_done = 1;
+      end
     endcase
+  end
 
+  initial begin
+    wait (rc_started);
+    if (cfg.test == "reconfig_gain") begin
+      rc_test_gain();
+      rc_test_done = 1;
+    end
+  end
+
+  initial begin
+    wait (rc_started);
+    if (cfg.test == "reconfig_asym") begin
+      rc_test_asym();
+      rc_test_done = 1;
+    end
+  end
+
+  initial begin
+    wait (rc_started);
+    if (cfg.test == "reconfig_rx_lat") begin
+      rc_test_rx_lat();
+      rc_test_done = 1;
+    end
+  end
+
+  initial begin
+    wait (rc_started);
+    if (cfg.test == "reconfig_tx_lat") begin
+      rc_test_tx_lat();
+      rc_test_done = 1;
+    end
+  end
+
+  initial begin
+    wait (rc_started);
+    if (cfg.test == "reconfig_switchover") begin
+      rc_test_switchover();
+      rc_test_done = 1;
+    end
+  end
+
+  initial begin
+    wait (rc_started);
+    if (cfg.test == "reconfig_refused") begin
+      rc_test_refused();
+      rc_test_done = 1;
+    end
+  end
+
+  initial begin
+    wait (rc_started);
+    if (cfg.test == "reconfig_commit_loss") begin
+      rc_test_commit_loss();
+      rc_test_done = 1;
+    end
+  end
+
+  initial begin
+    wait (rc_started);
+    if (cfg.test == "reconfig_rollover") begin
+      rc_test_rollover();
+      rc_test_done = 1;
+    end
+  end
+
+  // Judge the run once the test is over
+  initial begin
+    wait (rc_test_done);
     // Judge the monitor over the whole run
     note($sformatf(
          "TOD monitor: %0d cycles and %0d windows of 2^N cycles, worst excess %.3f ps per cycle and %.3f ns per window, %.3f of SLEW_MAX used, TOD error moved up to %.3f ns per window",
@@ -1640,4 +1738,4 @@
     $display("%s: %0d passed, %0d failed", cfg.test, n_pass, n_fail);
     if (n_fail > 0) $fatal(1, "%s failed", cfg.test);
     $finish;
-  endtask
+  end
