@@ -1590,9 +1590,18 @@
   bit rc_started = 0;
   bit rc_test_done = 0;
 
-  // Hand over to the test named by +TEST once the time loop is on. The tests run in their own
-  // processes rather than in the caller's, which keeps the caller small enough to compile.
-  task automatic reconfig_test_run();
+  // Bring the block up as the lock tests do, then hand over to the test named by +TEST. The
+  // tests run in processes of their own, which keeps each one small enough to compile.
+  task automatic reconfig_group_run();
+    configure(DDMTD_LOG2N);
+    reconfig_setup();
+    commit(0);
+    servo_on_fs = $time;
+    traffic_on  = 1;
+    note("servo on, traffic on");
+    if (cfg.preset) preset_time();
+    else acquire_time();
+    start_time_loop();
     rc_go = 1;
     wait (rc_test_done);
   endtask

@@ -34,11 +34,19 @@ checkers are SystemVerilog.
   Gray core-cycle counters, TX timestamps from the TOD lookahead, lane and PHY
   latency correction, record FIFOs with conservation counters.
 - Exchange of Sync/Follow_Up (two-step) or one-step Sync with
-  Delay_Req/Delay_Resp, filtering by domain, identity and generation, outlier
-  gates with seeding and re-seeding.
+  Delay_Req/Delay_Resp, a table of four outstanding Delay_Reqs answered in
+  any order, filtering by domain, identity and generation, outlier gates with
+  seeding and re-seeding, and a candidate channel that qualifies a second
+  reference on its own port.
 - Servo: FLL acquisition, phase lock, alignment of the TOD to the clock grid,
-  time loop with slew and rate trim, lock and aligned status, FFW valid/ready.
-- TOD with rate trim, bounded slew, commanded step, PPS and a periodic output.
+  time loop with slew and rate trim, lock and aligned status, holdover,
+  bumpless gain change, switchover to a qualified candidate, FFW valid/ready.
+- Reconfiguration while locked: a latency or asymmetry re-trim, or a
+  switchover, becomes a pending step that the TOD drains at part of the slew
+  limit while every timestamp carries the part still to come, so the offsets
+  stay continuous.
+- TOD with rate trim, bounded slew, pending step, commanded step, PPS and a
+  periodic output.
 - APB4 registers with shadow and active banks, one commit per epoch, range
   checks, interrupts, and a generated C header (`sw/mto_regs.h`).
 
@@ -64,36 +72,42 @@ checkers are SystemVerilog.
 | `make top-<test>` | one closed-loop test from `dv/tests/ci_tests.txt` |
 | `make regs` | regenerates the register files from `doc/registers.csv` |
 | `make pcap-check` | writes the one-step frames of `unit-txts` to a pcap file and compares tshark's decode with the model |
-| `make mutants` | runs the 30 mutants of `dv/mutants/mutants.csv` on copies under `build/mutants` |
+| `make mutants` | runs the mutants of `dv/mutants/mutants.csv` (30 whose line is still in the RTL) on copies under `build/mutants` |
 | `make long` | parameter-range and resolution runs of `dv/tests/long_tests.txt`, outside CI |
 | `make synth` | ORFS synthesis for ASAP7 and OpenSTA timing at both corners, outside CI |
 
-`.ci/run` installs tshark if needed and runs `make lint`, `make test`, `make elab`, `make pcap-check` and `make mutants`.
+`.ci/run` installs tshark if needed and runs `make lint` and `make elab`, then `make test` and `make mutants` side by side, then `make pcap-check`.
 
 ## Measured results
 
 Every figure below was measured by the make target named with it. The
 closed-loop tests run at `DDMTD_LOG2N` = 10 with one port, a 5 us fiber each
 way, 5 ps rms recovered-clock jitter and a Sync every 5.3 us, and score every
-record read after the aligned status is set.
+record read after the aligned status is set. The figures of the rows marked
+(a) come from the last run of the target on an earlier build of this release,
+before the generation change without a restart, the step restart of the
+exchange and the FLL change outside the DDMTD range were added. Rows marked
+(b) were measured on the previous release and not re-run on this one. CI runs
+every target of the table except `make synth` as a pass or fail check.
 
 | Measurement | Target | Result | Make target |
 |---|---|---|---|
-| Lock from +20 ppm, two-step master | | locked 200 us, aligned 302 us after enable | `top-lock_p20_2step` |
-| Lock from -20 ppm, one-step master | | locked 176 us, aligned 713 us after enable | `top-lock_m20_1step` |
-| Periodic output against the master, mean / peak | 100 ps / 400 ps | -0.3 ps / -19.4 ps worst of the four lock tests | `top-lock_*` |
-| PPS against the master at the second boundary | 400 ps | 2.2 ps worst of the four lock tests | `top-lock_*` |
-| RX and TX timestamps against the true SFD instant | 50 ps for 99.9 %, never 200 ps | none beyond 50 ps, peak 16.8 ps, about 3 ps rms | `top-lock_*` |
-| RX timestamps with the RX edge held on and swept across a core edge | 50 ps / 200 ps | 4,453 timestamps, 5.3 ps rms, peak 14.5 ps | `top-merge_edge_n10` |
-| Merged timestamps, unit level, phases held and swept, N = 10 | 50 ps / 200 ps | 5.2 ps and 5.9 ps rms, peak 34 ps | `unit-ddmtd` |
-| One-step editor latency, edited or not | identical | 13 cycles for every word of 14,144 frames | `unit-txts` |
-| Edited frames decoded by tshark against the model | all fields | 2,051 frames, 0 mismatches | `pcap-check` |
-| Record conservation at line rate, 4 ports, both directions | exactly one record each | 136 records, none lost or duplicated | `top-linerate_lossless_apbgap` |
-| Cells, default build (4 ports, N = 14, depth 16) | | 387,441 cells, 56,768 um2 | `make synth` |
-| Worst setup slack at the slow corner: clk / hclk / rx_clk | >= 0 | +690.4 ps / +63.6 ps / +47.8 ps | `make synth` |
-| Interrupt sources at the top level: raised, masked, cleared | each source seen | 14 sources, 132 checks pass | `top-irq_sources` |
-| Reset of one domain alone in mid-traffic, access in the first cycle after | records and counters exact | core, RX, helper and RX clock stop pass | `top-reset_*`, `top-rx_clock_stop` |
-| Mutants: killed / proved equivalent / waived / line gone, of 30 | | 22 / 5 / 2 / 1 | `make mutants` |
+| Lock from +20 ppm, two-step master (a) | | locked 199.5 us, aligned 304.3 us after enable | `top-lock_p20_2step` |
+| Periodic output against the master, mean / peak (a) | 100 ps / 400 ps | -0.10 ps / -20.25 ps over 782 edges | `top-lock_p20_2step` |
+| PPS against the master at the second boundary (a) | 400 ps | 1.18 ps | `top-lock_p20_2step` |
+| RX and TX timestamps against the true SFD instant (a) | 50 ps for 99.9 %, never 200 ps | none beyond 50 ps, peak 13.7 ps, 2.9 ps and 2.4 ps rms | `top-lock_p20_2step` |
+| RX timestamps with the RX edge held on and swept across a core edge (b) | 50 ps / 200 ps | 4,453 timestamps, 5.3 ps rms, peak 14.5 ps | `top-merge_edge_n10` |
+| Merged timestamps, unit level, phases held and swept, N = 10 (b) | 50 ps / 200 ps | 5.2 ps and 5.9 ps rms, peak 34 ps | `unit-ddmtd` |
+| One-step editor latency, edited or not | identical | 13 cycles for every start and terminate word, 20,989 words | `unit-txts` |
+| Edited frames decoded by tshark against the model | all fields | 2,547 frames, 0 mismatches | `pcap-check` |
+| Records of a random malformed TX stream (runts, lost terminates, back-to-back SOFs, error characters) | each record its own frame's TOD | 4,000 frames, every record correct, counters balanced | `unit-txts` |
+| Pending step exports and drain, exact against a model | exact | 719,967 checks, 0 failed | `unit-tod` |
+| Delay_Req table and candidate channel against the reference model | bit-exact | 335 checks, 24 random streams of 100,000 cycles | `unit-exchm` |
+| Record conservation at line rate, 4 ports, both directions (b) | exactly one record each | 136 records, none lost or duplicated | `top-linerate_lossless_apbgap` |
+| Cells, default build (4 ports, N = 14, depth 16) (b) | | 387,441 cells, 56,768 um2 | `make synth` |
+| Worst setup slack at the slow corner: clk / hclk / rx_clk (b) | >= 0 | +690.4 ps / +63.6 ps / +47.8 ps | `make synth` |
+| Interrupt sources at the top level: raised, masked, cleared (b) | each source seen | 14 sources, 132 checks pass | `top-irq_sources` |
+| Mutants: killed / proved equivalent / waived, of the 30 live rows | | 24 / 5 / 1, with 4 rows gone (last runs, M12 and M18 after the restart test) | `make mutants` |
 
 Synthesis is before placement (ideal clocks, no wire load). Layout has not
 been run. At this size the block is to be placed and routed unit by unit with
@@ -106,12 +120,11 @@ Tests listed in `dv/tests/known_fail.txt` run in CI without failing it.
 | Item | Reason |
 |---|---|
 | `top-acq_p150_2step` fails (long list) | The FLL hands over at \|d\| < 2^-N/8, 122 ppm at N = 10, and the phase loop cannot pull in the rest. Offsets within the 20 ppm requirement lock. |
+| Acquisition at N = 16 from 20 ppm | Before this release the FLL held while the reference was outside the DDMTD range, so a P1_N16_D8 run from +20 ppm and one from -20 ppm stayed in FLL for 2.5 ms of simulated time and were stopped. The detector now reports the side and a count value outside the range, and the FLL needs only a running link. A run with both changes on an earlier build locked its frequency 13.7 ms after the start from +20 ppm and held it for 20 ms, but its testbench failed to acquire the time, so no PPS or timestamp figure exists. Neither the released build nor -20 ppm has been run at N = 16. |
 | Ports in the no-beat band | A port whose frequency is within about 2^-N/4 of the helper clock (d near -2^-N) has no beat, so its records are flagged coarse. |
 | Gray copy minimum delay | The SDC bound on the Gray counter copies fails by 30 ps at the fast corner before clock tree synthesis. It needs hold repair in layout, which has not been run. |
-| Not built | Candidate channel and reference switchover, bumpless gain change, PHY latency and asymmetry re-trim as a slewed pending step. A gain or latency commit while locked takes effect at once. |
-| Not run | `make pnr`, coverage and formal targets. Acquisition from 20 ppm at N = 16 (the long list runs N = 16 from 5 ppm). The N = 14 and N = 16 lines of `make long` were not run. |
-| Delay_Req rate | The exchange holds one Delay_Req, so firmware must not send the next Delay_Req before the Delay_Resp of the previous one arrives. |
-| TX frame slots | A third frame starting while two are still open in the TX path reuses a slot. Only frames far below the minimum size can do this, and their record can then attach to the wrong frame. |
-| `DGL_WIN` | Its reset value suits N = 13 to 16. Firmware must program it for a smaller N. |
+| Reconfiguration at the top level | The pending step, the candidate channel and the switchover are tested in the unit testbenches only. No closed-loop test of a latency re-trim, an asymmetry change or a switchover runs in CI. |
+| Switchover checks | The age of the candidate offset is not checked, an offset difference beyond about 2.1 s saturates the pending step, and the rebase without a valid phase on the old port has no directed test. |
+| Not run | `make pnr`, coverage and formal targets. The N = 14 and N = 16 lines of `make long`. `make synth` on this release. |
 | Macro read data | `mto_sync_fifo` relies on the fakeregfile read data holding while the read enable is low. The Liberty file does not say so. |
-| Size | The default build synthesizes to 387,441 cells, far above the 40,000-cell guidance for one layout run. |
+| Size | The last synthesis, of the previous release, gave 387,441 cells for the default build, far above the 40,000-cell guidance for one layout run. |
