@@ -731,172 +731,6 @@ Test                Simulated  Wall   Result
                                       ``stale_dresp`` was raised.
 ==================  =========  =====  ========================================
 
-Check                           Bound
-==============================  =============================================
-TOD advance in one cycle        T within C + trim limit + one alignment move
-                                + 2^-31 ns for the truncation of the bus. A
-                                step of more than 21 ps in one cycle fails
-                                with the testbench's limits.
-TOD advance over the last 2^N   2^N x T within ``SLEW_MAX`` + 2^N x trim
-cycles, in every cycle          limit + one alignment move + 2^-30 ns
-TOD error against the plant     Reported. Over 2^N cycles it moves by at most
-                                the bound above plus the difference between
-                                the plant's elapsed time and 2^N x T, which
-                                the plant takes from its edge times.
-TOD bus fields                  Nanoseconds below 10^9, seconds changing by
-                                at most one between cycles
-FFW in the middle of each       Within the ``FFW_DMAX`` of the update of the
-epoch                           one of the epoch before
-FFW while a transfer waits      ``m_ffw_data`` holds
-FFW offers                      ``m_ffw_valid`` rises only in cycle E + 65.
-                                The first rise gives the testbench the epoch
-                                grid.
-==============================  =============================================
-
-For three epochs after a commit that changes a limit, the looser of the old
-and the new value is the bound.
-
-Firmware and loop checks
-^^^^^^^^^^^^^^^^^^^^^^^^
-
-Once the time loop is on, a single firmware process owns the bus. In cycle
-E - 40 of every epoch it reads ``XCNT[7]`` (OFFSETS) and ``OFFSET``, with
-``CXCNT[7]`` and ``CAND_OFS`` when port 1 is in use. From cycle E + 100 it
-reads ``SERVO_STS``, ``GEN``, ``IRQ_STATUS``, ``PHASE_ERR``, ``FFW``,
-``TRIM``, ``XCNT[7]``, ``OFFSET``, ``PSTEP`` and ``CAND_STS``, then the FIFO
-levels and the records. The tests hand their own accesses to this process,
-which runs them between the epoch reads. Every access goes through one call
-of the bus task, because each expanded copy of that task adds delayed
-assignments that the simulator commits at every clock edge.
-
-From the reads of two epochs in a row the process checks the following.
-
-* The FFW of two phase-locked updates in a row (state 2, ``locked`` set):
-  ffw(k) = ffw(k-1) + gain(``FREQ_KP``, e(k)) - gain(``FREQ_KP``, e(k-1)) +
-  gain(``FREQ_KI``, e(k)), with e from ``PHASE_ERR``, the gains of the bank
-  in force at epoch k and ``gain()`` from the reference model. This is the
-  frequency loop with the bumpless transfer of the specification, and it
-  must hold to the LSB, at a commit epoch as at any other.
-* The trim: unchanged over an epoch without an offset, and trim(k-1) -
-  gain(``TIME_KI``, o) over one whose last offset is o. An epoch is skipped
-  when an offset arrived within 40 cycles before or 100 cycles after either
-  boundary, because the reads cannot tell on which side it fell.
-* ``PSTEP``: its magnitude never grows, its sign never changes, and it moves
-  by at most 2^N x Cp per epoch (16 cycles of read jitter allowed) and never
-  by more than ``SLEW_MAX``.
-* Offsets: every OFFSETS increment records the offset. Around a commit, the
-  first offset after it must be within 1 ns of the last one before it, and
-  every offset over the next 60 us within 1 ns (``LOCK_OFS_THR``).
-* Lock: ``locked`` set in every epoch of a watched period.
-
-A pending step moves the TOD against the clock grid while it drains, so the
-residue sweeps and the aligned status drops until the alignment term has
-brought the grid back at ``ALIGN_MAX`` per epoch. Steps that are a multiple
-of 2.56 ns (64 ns and 102.4 ns below) end on the grid again. The tests
-therefore watch the lock throughout, watch the alignment only for gain
-changes and refused commits, and wait for alignment again before they score
-the timestamps and the periodic output against the master with the targets
-of the lock tests.
-
-Second master link
-^^^^^^^^^^^^^^^^^^
-
-The switchover test gives port 1 a master of its own, traceable to the same
-grandmaster.
-
-=========  ==================================================================
-Part       Behaviour
-=========  ==================================================================
-Clock      The own-clock generator of the line-rate tests with
-           ``+PORT_PPM=0``, so ``rx_clk[1]`` runs at the grandmaster's
-           frequency, with 5 ps rms jitter, at a phase of its own
-Fiber      3.3 us from master to slave and 3.303 us back (``ASYM[1]`` =
-           -1.5 ns)
-PHYs       RX 38.25 ns, TX 31.125 ns
-Master     clockIdentity 00:11:22:FF:FE:77:88:99, portNumber 3, the same
-           domain. Its timestamps are exact grandmaster times of the SFD at
-           its MDI. It sends a Sync about every 5.3 us, two-step or
-           one-step as the master of port 0, and a Delay_Resp 1 us after
-           each Delay_Req.
-Firmware   Its MAC sends a Delay_Req on ``s_tx`` of port 1 about every
-           14.4 us with sourcePortIdentity {``OWN_ID``, 2}, and it drains
-           both FIFOs of port 1
-=========  ==================================================================
-
-Tests
-^^^^^
-
-=========================  ==================================================
-Test                       Stimulus and expected result
-=========================  ==================================================
-``reconfig_gain``          ``FREQ_KP`` 1/8 to 3/16 (mantissa 3),
-                           ``FREQ_KI`` 1/128 to 1/256, ``TIME_KP`` 1/4 to
-                           1/8 and ``TIME_KI`` halved, in one commit, then
-                           back. The FFW of each commit epoch follows the
-                           model, and lock and alignment hold throughout.
-``reconfig_asym``          ``ASYM[0]`` starts 64 ns above the fiber's
-                           asymmetry, so the slave locks 64 ns ahead. The
-                           right value is committed. ``PSTEP`` reads -64 ns
-                           less what has drained and reaches zero within 11
-                           epochs, the offsets stay continuous, the lock
-                           holds, and the slave ends on the master's time.
-``reconfig_latency``       ``RX_LAT[0]`` starts 20 ns short (slave 10 ns
-                           behind) and is re-trimmed to the PHY's value, a
-                           pending step of +10 ns. Then the plant's TX PHY
-                           gets 5.12 ns slower, the time loop takes the
-                           slave 2.56 ns ahead, and ``TX_LAT[0]`` is
-                           committed with the new value, a pending step of
-                           -2.56 ns. Each change is scored as above.
-``reconfig_switchover``    ``P4_N10_D16``. ``ASYM[0]`` starts 64 ns off.
-                           The candidate channel is enabled on port 1 with
-                           the second master's identity, and once
-                           ``CAND_STS`` counts 8 offsets, ``REF_PORT`` = 1,
-                           ``MASTER_ID`` and ``MASTER_PORT`` are committed
-                           together, with port 0 as the next candidate.
-                           ``IRQ_STATUS.switchover`` is set at the commit
-                           epoch with the lock kept, ``PSTEP`` starts at
-                           -(``CAND_OFS`` - ``OFFSET``) read in cycle E -
-                           40, the offsets stay continuous, and port 0
-                           then shows -64 ns as the candidate.
-``reconfig_refused``       Three commits with ``COMMIT`` = 0x3 over a staged
-                           ``FREQ_KP`` change, an ``RX_LAT[0]`` change and
-                           a 1 us step: ``REF_PORT`` = ``NUM_PORTS``,
-                           ``SLEW_MAX`` = 0, and both. Each is refused with
-                           ``COMMIT_STS.field`` 0x11, 0x20 and 0x11 and
-                           ``commit_refused`` alone, and for six epochs
-                           ``GEN`` holds, ``PSTEP`` stays zero, the FFW
-                           follows the old gains and the TOD does not step.
-                           The shadow keeps the written value.
-``reconfig_commit_loss``   ``link_up`` of port 0 is forced low 200 cycles
-                           before epoch E, and a commit of ``FFW_DMAX`` = 1
-                           has its access phase in cycle E - 1. Then, with
-                           the Syncs paused for 30 us, ``EXCH_TIMEOUT`` = 3
-                           is committed at an epoch that follows three
-                           epochs without an offset.
-``reconfig_rollover``      Master time starts 0.6 ms before a second.
-                           ``RX_LAT[0]`` starts 204.8 ns long (slave
-                           102.4 ns ahead), and the right value is committed
-                           about 10 us before the slave's second boundary,
-                           so the pending step drains across it over 13
-                           epochs. One PPS must come, at the master's
-                           second less the slave's TOD error at that time.
-=========================  ==================================================
-
-For the commit that meets a reference loss the specification gives this
-order: the commit is applied in the epoch cycle, and the update of that epoch
-judges the reference and updates the loops with the new bank. So the servo
-must read state 3 from cycle E + 64 of the commit epoch, and its holdover
-move must already obey the new ``FFW_DMAX`` of 1 LSB. Likewise the
-``EXCH_TIMEOUT`` of the commit judges that same epoch, so the reference is
-lost at once because the offset gap counted before the commit already
-reaches 3, and the servo leaves holdover at the next epoch because the port
-is still usable.
-
-Results
-^^^^^^^
-
-RESULTS_TABLE
-=======
 Reconfiguration units
 ---------------------
 
@@ -1102,7 +936,182 @@ are at most C = ``SLEW_MAX`` x 2^(32-N) x 2^-48 ns per cycle, so at most
 T x 2^-32 and comes once per epoch. No step is commanded after the time loop
 starts, so anything beyond these terms is a step.
 
-==============================  ======================================
+==============================  =============================================
+Check                           Bound
+==============================  =============================================
+TOD advance in one cycle        T within C + trim limit + one alignment move
+                                + 2^-31 ns for the truncation of the bus. A
+                                step of more than 21 ps in one cycle fails
+                                with the testbench's limits.
+TOD advance over the last 2^N   2^N x T within ``SLEW_MAX`` + 2^N x trim
+cycles, in every cycle          limit + one alignment move + 2^-30 ns
+TOD error against the plant     Over 2^N cycles it moves by at most the
+                                bound above plus the difference between the
+                                plant's elapsed time and 2^N x T, which the
+                                plant takes from its edge times (1 fs of
+                                rounding allowed).
+TOD error after a change        Within 100 ps of the plant over the whole
+                                measurement after the last commit. The
+                                settle time is the time from that commit to
+                                the last cycle outside 100 ps.
+TOD bus fields                  Nanoseconds below 10^9, seconds changing by
+                                at most one between cycles
+FFW in the middle of each       Within the ``FFW_DMAX`` of the update of the
+epoch                           one of the epoch before
+FFW while a transfer waits      ``m_ffw_data`` holds
+FFW offers                      ``m_ffw_valid`` rises only in cycle E + 65.
+                                The first rise gives the testbench the epoch
+                                grid.
+==============================  =============================================
+
+For three epochs after a commit that changes a limit, the looser of the old
+and the new value is the bound.
+
+Firmware and loop checks
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+Once the time loop is on, a single firmware process owns the bus. In cycle
+E - 40 of every epoch it reads ``XCNT[7]`` (OFFSETS) and ``OFFSET``, with
+``CXCNT[7]`` and ``CAND_OFS`` when port 1 is in use. From cycle E + 100 it
+reads ``SERVO_STS``, ``GEN``, ``IRQ_STATUS``, ``PHASE_ERR``, ``FFW``,
+``TRIM``, ``XCNT[7]``, ``OFFSET``, ``PSTEP`` and ``CAND_STS``, then the FIFO
+levels and the records. The tests hand their own accesses to this process,
+which runs them between the epoch reads. Every access goes through one call
+of the bus task, because each expanded copy of that task adds delayed
+assignments that the simulator commits at every clock edge.
+
+From the reads of two epochs in a row the process checks the following.
+
+* The FFW of two phase-locked updates in a row (state 2, ``locked`` set):
+  ffw(k) = ffw(k-1) + gain(``FREQ_KP``, e(k)) - gain(``FREQ_KP``, e(k-1)) +
+  gain(``FREQ_KI``, e(k)), with e from ``PHASE_ERR``, the gains of the bank
+  in force at epoch k and ``gain()`` from the reference model. This is the
+  frequency loop with the bumpless transfer of the specification, and it
+  must hold to the LSB, at a commit epoch as at any other.
+* The trim: unchanged over an epoch without an offset, and trim(k-1) -
+  gain(``TIME_KI``, o) over one whose last offset is o. An epoch is skipped
+  when an offset arrived within 40 cycles before or 100 cycles after either
+  boundary, because the reads cannot tell on which side it fell.
+* ``PSTEP``: its magnitude never grows, its sign never changes, and it moves
+  by at most 2^N x Cp per epoch (16 cycles of read jitter allowed) and never
+  by more than ``SLEW_MAX``.
+* Offsets: every OFFSETS increment records the offset. Around a commit, the
+  first offset after it must be within 1 ns of the last one before it, and
+  every offset over the next 60 us within 1 ns (``LOCK_OFS_THR``).
+* Lock: ``locked`` set in every epoch of a watched period.
+
+A pending step moves the TOD against the clock grid while it drains, so the
+residue sweeps and the aligned status drops until the alignment term has
+brought the grid back at ``ALIGN_MAX`` per epoch. Steps that are a multiple
+of 2.56 ns (64 ns and 102.4 ns below) end on the grid again. The tests
+therefore watch the lock throughout, watch the alignment only for gain
+changes and refused commits, and wait for alignment again before they score
+the timestamps and the periodic output against the master with the targets
+of the lock tests.
+
+Second master link
+^^^^^^^^^^^^^^^^^^
+
+The switchover test gives port 1 a master of its own, traceable to the same
+grandmaster.
+
+=========  ==================================================================
+Part       Behaviour
+=========  ==================================================================
+Clock      The own-clock generator of the line-rate tests with
+           ``+PORT_PPM=0``, so ``rx_clk[1]`` runs at the grandmaster's
+           frequency, with 5 ps rms jitter, at a phase of its own
+Fiber      3.3 us from master to slave and 3.303 us back (``ASYM[1]`` =
+           -1.5 ns)
+PHYs       RX 38.25 ns, TX 31.125 ns
+Master     clockIdentity 00:11:22:FF:FE:77:88:99, portNumber 3, the same
+           domain. Its timestamps are exact grandmaster times of the SFD at
+           its MDI. It sends a Sync about every 5.3 us, two-step or
+           one-step as the master of port 0, and a Delay_Resp 1 us after
+           each Delay_Req.
+Firmware   Its MAC sends a Delay_Req on ``s_tx`` of port 1 about every
+           14.4 us with sourcePortIdentity {``OWN_ID``, 2}, and it drains
+           both FIFOs of port 1
+=========  ==================================================================
+
+Tests
+^^^^^
+
+=========================  ==================================================
+Test                       Stimulus and expected result
+=========================  ==================================================
+``reconfig_gain``          ``FREQ_KP`` 1/8 to 3/16 (mantissa 3),
+                           ``FREQ_KI`` 1/128 to 1/256, ``TIME_KP`` 1/4 to
+                           1/8 and ``TIME_KI`` halved, in one commit, then
+                           back. The FFW of each commit epoch follows the
+                           model, and lock and alignment hold throughout.
+``reconfig_asym``          ``ASYM[0]`` starts 64 ns above the fiber's
+                           asymmetry, so the slave locks 64 ns ahead. The
+                           right value is committed. ``PSTEP`` reads -64 ns
+                           less what has drained and reaches zero within 11
+                           epochs, the offsets stay continuous, the lock
+                           holds, and the slave ends on the master's time.
+``reconfig_rx_lat``        ``RX_LAT[0]`` starts 20 ns short (slave 10 ns
+                           behind) and is re-trimmed to the PHY's value, a
+                           pending step of +10 ns, scored as above.
+``reconfig_tx_lat``        The plant's TX PHY gets 5.12 ns slower just
+                           after a Delay_Req has left. The time loop takes
+                           the slave 2.56 ns ahead (within 300 ps), and then
+                           ``TX_LAT[0]`` is committed with the PHY's new
+                           value, a pending step of -2.56 ns, scored as
+                           above. The lock may drop while the loop takes up
+                           the uncommitted change, so it is watched only
+                           from the commit on.
+``reconfig_switchover``    ``P4_N10_D16``. ``ASYM[0]`` starts 64 ns off.
+                           The candidate channel is enabled on port 1 with
+                           the second master's identity, and once
+                           ``CAND_STS`` counts 8 offsets, ``REF_PORT`` = 1,
+                           ``MASTER_ID`` and ``MASTER_PORT`` are committed
+                           together, with port 0 as the next candidate.
+                           ``IRQ_STATUS.switchover`` is set at the commit
+                           epoch with the lock kept, ``PSTEP`` starts at
+                           -(``CAND_OFS`` - ``OFFSET``) read in cycle E -
+                           40, the offsets stay continuous, and port 0
+                           then shows -64 ns as the candidate.
+``reconfig_refused``       Three commits with ``COMMIT`` = 0x3 over a staged
+                           ``FREQ_KP`` change, an ``RX_LAT[0]`` change and
+                           a 1 us step: ``REF_PORT`` = ``NUM_PORTS``,
+                           ``SLEW_MAX`` = 0, and both. Each is refused with
+                           ``COMMIT_STS.field`` 0x11, 0x20 and 0x11 and
+                           ``commit_refused`` alone, and for six epochs
+                           ``GEN`` holds, ``PSTEP`` stays zero, the FFW
+                           follows the old gains and the TOD does not step.
+                           The shadow keeps the written value.
+``reconfig_commit_loss``   ``link_up`` of port 0 is forced low 200 cycles
+                           before epoch E, and a commit of ``FFW_DMAX`` = 1
+                           has its access phase in cycle E - 1. Then, with
+                           the Syncs paused for 30 us, ``EXCH_TIMEOUT`` = 3
+                           is committed at an epoch that follows three
+                           epochs without an offset.
+``reconfig_rollover``      Master time starts 0.6 ms before a second.
+                           ``RX_LAT[0]`` starts 204.8 ns long (slave
+                           102.4 ns ahead), and the right value is committed
+                           about 10 us before the slave's second boundary,
+                           so the pending step drains across it over 13
+                           epochs. One PPS must come, at the master's
+                           second less the slave's TOD error at that time.
+=========================  ==================================================
+
+For the commit that meets a reference loss the specification gives this
+order: the commit is applied in the epoch cycle, and the update of that epoch
+judges the reference and updates the loops with the new bank. So the servo
+must read state 3 from cycle E + 64 of the commit epoch, and its holdover
+move must already obey the new ``FFW_DMAX`` of 1 LSB. Likewise the
+``EXCH_TIMEOUT`` of the commit judges that same epoch, so the reference is
+lost at once because the offset gap counted before the commit already
+reaches 3, and the servo leaves holdover at the next epoch because the port
+is still usable.
+
+Results
+^^^^^^^
+
+RESULTS_TABLE
+
 Planned tests
 -------------
 
@@ -1117,12 +1126,6 @@ Gray counter copy delays               Timing of both copies against the
 Ports in the no-beat band              A port at d = -2^-N at N = 16, whose
                                        records must be flagged coarse and
                                        never be wrong without the flag.
-Switchover at the top level            A switchover in which the candidate
-                                       qualifies with its own Delay_Req and
-                                       Delay_Resp on a second master link.
-Latency re-trim at the top level       A 20 ns RX latency commit while
-                                       locked, with the offsets, the lock
-                                       and the drain of ``PSTEP`` checked.
 =====================================  =========================================
 
 Mutation testing

@@ -86,6 +86,14 @@
   real rc_worst_win = 0.0;
   real rc_worst_win_slew = 0.0;
   real rc_worst_err_move = 0.0;
+  real rc_worst_err_bound = 0.0;
+  int rc_err_move_bad = 0;
+  longint rc_err_fs = 0;
+  longint rc_err_out_fs = 0;
+  longint rc_settle_fs = 100_000;
+  longint rc_ffw_worst_change = 0;
+  longint rc_change_fs = 0;
+  bit rc_changing = 0;
   int rc_ffw_epochs = 0;
   int rc_ffw_bad = 0;
   longint rc_ffw_worst = 0;
@@ -193,7 +201,7 @@
     longint ring_edge[RC_EPOCH_I];
     longint sec, ns, frac, edge_fs, psec, pns, pfrac, d, ffw, ffw_prev_epoch, data_prev;
     longint pos, fill, phase, bound_ffw;
-    real excess, bound, slew_c, trim_c, align_c, slew_w, trim_w, move_fs;
+    real excess, bound, slew_c, trim_c, align_c, slew_w, trim_w, move_fs, drift_fs;
     bit have_ffw, prev_valid, prev_wait;
     rc_limits_t l;
 
@@ -233,6 +241,7 @@
           bound_ffw = l.ffw_dmax;
           rc_ffw_epochs++;
           if (d > rc_ffw_worst) rc_ffw_worst = d;
+          if (rc_changing && d > rc_ffw_worst_change) rc_ffw_worst_change = d;
           if (d > bound_ffw) begin
             rc_ffw_bad++;
             if (rc_ffw_bad <= 5)
@@ -255,6 +264,11 @@
       slew_c = real'(l.slew_max) * 2.0 ** (16 - DDMTD_LOG2N);
       trim_c = real'(l.trim_max) / 256.0;
       align_c = real'(l.align_max) * 2.56;
+
+      // Track the TOD error against the plant for the settle time
+      rc_err_fs = sec * FS_PER_SEC + ns * FS_PER_NS + ((frac * 64'd1_000_000) >>> 32) - edge_fs -
+          cfg.master_t0_fs;
+      if (rc_abs(rc_err_fs) > rc_settle_fs) rc_err_out_fs = $time;
 
       // Check the increment of one cycle
       if (fill > 0) begin
@@ -287,8 +301,20 @@
           if (excess > rc_worst_win) rc_worst_win = excess;
           if ((excess - trim_w - align_c) / slew_w > rc_worst_win_slew)
             rc_worst_win_slew = (excess - trim_w - align_c) / slew_w;
+
+          // Against the plant the same bound holds once the clock's own drift is added
           move_fs = rc_absr(real'(d) * 1.0e6 / 4294967296.0 - real'(edge_fs - ring_edge[pos]));
-          if (move_fs > rc_worst_err_move) rc_worst_err_move = move_fs;
+          drift_fs = rc_absr(real'(edge_fs - ring_edge[pos]) - real'(RC_EPOCH) * real'(T_FS));
+          if (move_fs > rc_worst_err_move) begin
+            rc_worst_err_move = move_fs;
+            rc_worst_err_bound = bound * 1.0e6 / 4294967296.0 + drift_fs;
+          end
+          if (move_fs > bound * 1.0e6 / 4294967296.0 + drift_fs + 1.0) begin
+            rc_err_move_bad++;
+            if (rc_err_move_bad <= 5)
+              note($sformatf("TOD error moved %.3f ns in 2^N cycles, bound %.3f ns", move_fs * 1.0e-6,
+                             (bound * 1.0e6 / 4294967296.0 + drift_fs) * 1.0e-6));
+          end
           if (excess > bound) begin
             rc_win_bad++;
             if (rc_win_bad <= 5)
@@ -486,7 +512,9 @@
   initial begin
     tb_config c;
     c = get_config();
-    if (c.test == "reconfig_rollover") c.master_t0_fs = 64'd999_999_400_000_000_000;
+    // Start the master 400 us before a second, half a cycle off the grid as in the lock tests,
+    // so that the alignment starts from the same small residue
+    if (c.test == "reconfig_rollover") c.master_t0_fs = 64'd999_999_600_001_280_000;
     if (c.test == "reconfig_switchover" && P > 1) begin
       port_clk_own[RC_L1] = 1;
       rc_link1 = 1;
@@ -956,6 +984,7 @@
     rc_pending = bank;
     rc_commit_pending = 1;
     rc_applied_epoch = -1;
+    rc_change_fs = $time;
     rq_wr(A_COMMIT, {30'd0, with_step, 1'b1});
     rq_rd(A_COMMIT_STS, sts);
     applied = -1;
@@ -1059,6 +1088,7 @@
   // Score the timestamps and the periodic output for a while
   task automatic rc_measure(string what, int epochs);
     real tod_err;
+    longint start_fs, settle_fs;
 
     // Start once the periodic output has begun, which is 300 us after the time loop
     while ($time + cfg.master_t0_fs < per_start_fs + 10 * RC_US) rc_epochs(1);
@@ -1067,8 +1097,16 @@
     rc_per = new("periodic output");
     rc_rec_coarse = 0;
     rc_score = 1;
+    start_fs = $time;
     rc_epochs(epochs);
     rc_score = 0;
+
+    // Settle time from the last commit into the band around the plant's time
+    settle_fs = rc_err_out_fs > rc_change_fs ? rc_err_out_fs - rc_change_fs : 0;
+    check(rc_err_out_fs < start_fs, $sformatf(
+          "%s: TOD within %.0f ps of the plant %.1f us after the last commit and over the %0d epochs measured, now %.1f ps",
+          what, real'(rc_settle_fs) / 1000.0, real'(settle_fs) * 1.0e-9, epochs,
+          real'(rc_err_fs) / 1000.0));
     for (int p = 0; p < (rc_link1 ? 2 : 1); p++) begin
       note(rc_rx[p].show());
       note(rc_tx[p].show());
@@ -1499,7 +1537,7 @@
 
   // Latency re-trim whose drain crosses a second boundary
   task automatic rc_test_rollover();
-    longint rx_wrong, boundary_fs, second_fs, k_commit, applied, start_fs;
+    longint rx_wrong, boundary_fs, second_fs, k_commit, applied, start_fs, now_fs;
     real tod_err, pps_err;
     int n_pps;
 
@@ -1510,9 +1548,11 @@
     // Apply the re-trim at an epoch about 10 us before the slave's second boundary
     second_fs = (cfg.master_t0_fs / FS_PER_SEC + 1) * FS_PER_SEC - cfg.master_t0_fs;
     boundary_fs = second_fs - 64'd102_400_000;
-    k_commit = rc_last_k + (boundary_fs - 10 * RC_US - $time) / (RC_EPOCH * T_FS);
+    now_fs = $time;
+    k_commit = rc_last_k + (boundary_fs - 10 * RC_US - now_fs) / (RC_EPOCH * T_FS);
     check(k_commit > rc_last_k + 2, $sformatf(
-          "lock reached %.1f us before the second boundary", real'(boundary_fs - $time) * 1.0e-9));
+          "lock reached %.1f us before the second boundary", real'(boundary_fs - now_fs) * 1.0e-9));
+    if (k_commit <= rc_last_k + 2) return;
     while (rc_last_k < k_commit - 2) rc_epochs(1);
     n_pps = rc_pps_fs.size();
     rq_wr(A_IRQ_STATUS, 32'h0000_FFFF);
@@ -1520,8 +1560,9 @@
     rq_wr(A_RX_LAT0, 32'(rc_rx_lat0()));
     start_fs = $time;
     rc_commit(0, rc_active, applied);
+    now_fs = $time;
     note($sformatf("re-trim applied %.2f us before the slave's second boundary",
-                   real'(boundary_fs - $time) * 1.0e-9));
+                   real'(boundary_fs - now_fs) * 1.0e-9));
     rc_follow_pstep("re-trim across the second", applied, rc_pstep_of(rc_rx_lat0() - rx_wrong, 0, 0
                     ));
     rc_epochs(20);
@@ -1620,7 +1661,10 @@
     case (cfg.test)
       "reconfig_gain", "reconfig_asym", "reconfig_rx_lat", "reconfig_tx_lat", "reconfig_switchover",
           "reconfig_refused", "reconfig_commit_loss", "reconfig_rollover":
-      rc_started = 1;
+      begin
+        rc_changing = 1;
+        rc_started  = 1;
+      end
       default: begin
         check(0, {"unknown test ", cfg.test});
         rc_test_done = 1;
@@ -1705,6 +1749,11 @@
          rc_worst_win_slew,
          rc_worst_err_move * 1.0e-6
          ));
+    check(rc_err_move_bad == 0, $sformatf(
+          "TOD error against the plant moved at most %.3f ns in 2^N cycles, bound there %.3f ns (%0d windows beyond)",
+          rc_worst_err_move * 1.0e-6, rc_worst_err_bound * 1.0e-6, rc_err_move_bad));
+    note($sformatf("FFW moved by at most %0d LSB (%.4f ppm) per epoch while the test ran",
+                   rc_ffw_worst_change, real'(rc_ffw_worst_change) * 2.0 ** (-48) * 1.0e6));
     check(rc_win_checked > 100 && rc_cyc_bad == 0 && rc_win_bad == 0 && rc_tod_jumps == 0, $sformatf(
           "TOD never stepped and stayed within the slew, trim and alignment limits (%0d cycles, %0d windows beyond)",
           rc_cyc_bad,
