@@ -1110,7 +1110,36 @@ is still usable.
 Results
 ^^^^^^^
 
-RESULTS_TABLE
+Every test passes. The figures below come from the ``make top-<test>`` runs
+on a shared machine, so the wall times are an upper end. The TOD move is the
+largest change of the TOD error against the plant over 2^N cycles, and its
+bound is 16.01 ns at the settings of these tests (``SLEW_MAX`` of 16 ns, the
+trim and alignment terms and the clock's drift). The FFW column gives the
+largest change between the mid-epoch offers from lock onwards, against an
+``FFW_DMAX`` of 2^31 LSB (7.63 ppm). The settle time runs from the last
+commit to the last cycle with the TOD more than 100 ps from the plant, and
+the error is the TOD error at the end of the measurement.
+
+========================  =========  =====  ========  ======  ======  =====
+Test                      Simulated  Wall   TOD move  FFW     Settle  Error
+                          (us)       (s)    (ns)      (ppm)   (us)    (ps)
+========================  =========  =====  ========  ======  ======  =====
+``reconfig_gain``         569        12     0.034     0.156   0       0.7
+``reconfig_asym``         501        14     8.009     0.434   23.2    0.4
+``reconfig_rx_lat``       646        22     8.002     0.346   5.5     -4.3
+``reconfig_tx_lat``       957        30     2.559     0.574   3.0     -0.7
+``reconfig_switchover``   525        42     8.007     0.347   23.1    -0.3
+``reconfig_refused``      496        10     0.034     0.170   0       0.6
+``reconfig_commit_loss``  514        11     0.034     0.333   0       4.6
+``reconfig_rollover``     583        15     8.012     0.424   35.8    -2.7
+========================  =========  =====  ========  ======  ======  =====
+
+A pending step drains at Cp, half of the slew limit, so the steps of 64 ns
+and 102.4 ns take 8 ns per epoch and are gone in 8 and 13 epochs. At the
+commit that meets the link loss the FFW moved by exactly 1 LSB per epoch in
+holdover, the new ``FFW_DMAX``. In ``reconfig_rollover`` the PPS came 58.87 ns before the
+master's second while the slave's TOD was 58.78 ns ahead, so the pulse
+followed the drained TOD across the boundary.
 
 Planned tests
 -------------
