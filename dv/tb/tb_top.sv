@@ -64,12 +64,18 @@ module tb_top #(
   localparam bit [11:0] A_PER_START_NS = 12'h0E4;
   localparam bit [11:0] A_PER_PERIOD = 12'h0E8;
   localparam bit [11:0] A_PER_WIDTH = 12'h0EC;
+  localparam bit [11:0] A_CAND_CTRL = 12'h0F0;
+  localparam bit [11:0] A_CAND_MASTER_ID_HI = 12'h0F4;
+  localparam bit [11:0] A_CAND_MASTER_ID_LO = 12'h0F8;
+  localparam bit [11:0] A_CAND_MASTER_PORT = 12'h0FC;
   localparam bit [11:0] A_RX_LAT0 = 12'h100;
   localparam bit [11:0] A_TX_LAT0 = 12'h104;
   localparam bit [11:0] A_ASYM0 = 12'h108;
   localparam bit [11:0] A_SERVO_STS = 12'h200;
   localparam bit [11:0] A_FFW_HI = 12'h204;
   localparam bit [11:0] A_FFW_LO = 12'h208;
+  localparam bit [11:0] A_TRIM_HI = 12'h20C;
+  localparam bit [11:0] A_TRIM_LO = 12'h210;
   localparam bit [11:0] A_OFFSET_HI = 12'h214;
   localparam bit [11:0] A_OFFSET_LO = 12'h218;
   localparam bit [11:0] A_MPD = 12'h21C;
@@ -77,10 +83,16 @@ module tb_top #(
   localparam bit [11:0] A_RESIDUE = 12'h224;
   localparam bit [11:0] A_BIG_OFS_SEC = 12'h228;
   localparam bit [11:0] A_BIG_OFS_NS = 12'h22C;
+  localparam bit [11:0] A_CAND_STS = 12'h230;
+  localparam bit [11:0] A_CAND_OFS_HI = 12'h234;
+  localparam bit [11:0] A_CAND_OFS_LO = 12'h238;
   localparam bit [11:0] A_PORT_STS0 = 12'h240;
   localparam bit [11:0] A_FDET0 = 12'h260;
+  localparam bit [11:0] A_PSTEP_HI = 12'h280;
+  localparam bit [11:0] A_PSTEP_LO = 12'h284;
   localparam bit [11:0] A_CNT0 = 12'h800;
   localparam bit [11:0] A_XCNT = 12'hA00;
+  localparam bit [11:0] A_CXCNT = 12'hA40;
   localparam bit [11:0] A_RXREC0 = 12'hC00;
   localparam bit [11:0] A_RXLVL0 = 12'hC10;
   localparam bit [11:0] A_TXREC0 = 12'hC20;
@@ -1023,7 +1035,7 @@ module tb_top #(
 
   function automatic bit group_test();
     return burst_test() || reset_test_selected(cfg.test) || cfg.test == "irq_sources" ||
-      fault_test_selected(cfg.test);
+      fault_test_selected(cfg.test) || reconfig_test_selected(cfg.test);
   endfunction
 
   // Line-rate and merge tests
@@ -1048,6 +1060,12 @@ module tb_top #(
   initial begin
     wait (identified);
     if (fault_test_selected(cfg.test)) fault_test_run();
+  end
+
+  // Reconfiguration tests
+  initial begin
+    wait (identified);
+    if (reconfig_test_selected(cfg.test)) reconfig_group_run();
   end
 
   // Run the firmware and the lock test sequence
@@ -1250,5 +1268,6 @@ module tb_top #(
   `include "tb_reset_tests.svh"
   `include "tb_irq_tests.svh"
   `include "tb_fault_tests.svh"
+  `include "tb_reconfig_tests.svh"
 
 endmodule
