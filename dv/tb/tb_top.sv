@@ -584,7 +584,11 @@ module tb_top #(
     end
   endtask
 
-  // Commit the shadow bank and wait until it is applied
+  // Commit the shadow bank and wait until it is applied. The lock tests serve
+  // the FIFOs while they wait, because at N = 16 two epochs hold more Syncs
+  // than an 8-entry FIFO.
+  bit commit_serves = 0;
+
   task automatic commit(bit with_step);
     bit [31:0] sts;
     longint deadline;
@@ -596,7 +600,8 @@ module tb_top #(
     end
     deadline = $time + 2 * (longint'(1) << DDMTD_LOG2N) * 64'd2_560_000 + 64'd10_000_000_000;
     do begin
-      idle(64);
+      if (commit_serves) service();
+      else idle(64);
       rd(A_COMMIT_STS, sts);
     end while (!sts[2] && $time < deadline);
     if (!sts[2]) check(0, "commit applied within two epochs");
@@ -1131,6 +1136,7 @@ module tb_top #(
     if (group_test()) wait (0);
 
     // Start the frequency loop
+    commit_serves = 1;
     configure(DDMTD_LOG2N);
     commit(0);
     servo_on_fs = $time;
