@@ -53,15 +53,17 @@ First review
        re-seeded after a programmed number of rejections.
      - ``unit-exch`` and ``unit-exchm`` (seeding and re-seeding, and the
        delay filter shift of a latency commit), and first lock over a 5 us
-       fiber in every ``top-lock_*`` test. A latency re-trim while locked
-       at the top level is not in CI yet.
+       fiber in every ``top-lock_*`` test. Latency and asymmetry re-trims
+       while locked in ``top-reconfig_rx_lat``, ``top-reconfig_tx_lat`` and
+       ``top-reconfig_asym``.
    * - R4
      - The candidate channel never got t3, so it could never qualify.
      - critical
      - Each channel takes its own port's RX and TX streams.
      - ``unit-exch`` and ``unit-exchm`` (the candidate pairs its own port's
-       Delay_Req and Delay_Resp). A switchover at the top level is not in
-       CI yet.
+       Delay_Req and Delay_Resp), and ``top-reconfig_switchover`` (a
+       second master link on port 1 qualified as the candidate, then a
+       handover while locked).
    * - R5
      - SFD items and parse results were paired by order. A reset or a stopped
        clock mid-frame shifted every later timestamp onto the wrong frame.

@@ -96,17 +96,18 @@ Test                Plant
                     before the handover
 ==================  ========================================================
 
-==================  =======  ===============================================
-Plusarg             Default  Meaning
-==================  =======  ===============================================
-``+OFFSET_PPM``     20       Initial oscillator offset in ppm
-``+TWO_STEP``       1        Two-step (1) or one-step (0) master
-``+RUN_US``         4200     Simulated time limit in us
-``+MEAS_US``        1500     Measurement window after alignment in us
-``+SEED``           1        Seed of the plant's noise and traffic
-``+PRESET``         0        Preset the TOD instead of stepping from offsets
-``+JITTER_FS``      5000     rms jitter of the ``rx_clk`` edges in fs
-==================  =======  ===============================================
+=====================  =======  ===============================================
+Plusarg                Default  Meaning
+=====================  =======  ===============================================
+``+OFFSET_PPM``        20       Initial oscillator offset in ppm
+``+TWO_STEP``          1        Two-step (1) or one-step (0) master
+``+RUN_US``            4200     Simulated time limit in us
+``+MEAS_US``           1500     Measurement window after alignment in us
+``+SEED``              1        Seed of the plant's noise and traffic
+``+PRESET``            0        Preset the TOD instead of stepping from offsets
+``+JITTER_FS``         5000     rms jitter of the ``rx_clk`` edges in fs
+``+SECOND_SHIFT_MS``   0        Whole ms by which the master's second boundary comes later than 3.5 ms after the start
+=====================  =======  ===============================================
 
 A cycle watchdog stops the run with ``$fatal`` after ``RUN_US`` + 1 ms of core
 cycles. The testbench uses a femtosecond time precision, which ``tb.f`` sets

@@ -42,6 +42,7 @@ package mto_tb_pkg;
     longint tx_phy_fs = 64'd28_625_000;
     longint jitter_fs = 64'd5_000;
     longint master_t0_fs = 64'd999_996_500_000_000_000;
+    int second_shift_ms = 0;
     longint master_phase_fs = 64'd1_234_567;
     int sync_cycles = 2048;
     int dreq_cycles = 5500;
@@ -63,6 +64,10 @@ package mto_tb_pkg;
       void'($value$plusargs("JITTER_FS=%d", jitter_fs));
       void'($value$plusargs("SYNC_CYCLES=%d", sync_cycles));
       void'($value$plusargs("DREQ_CYCLES=%d", dreq_cycles));
+
+      // Move the master's second boundary later by whole ms, keeping its grid phase
+      if ($value$plusargs("SECOND_SHIFT_MS=%d", second_shift_ms))
+        master_t0_fs -= longint'(second_shift_ms) * 64'd1_000_000_000_000;
     endfunction
   endclass
 

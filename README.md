@@ -123,7 +123,7 @@ Tests listed in `dv/tests/known_fail.txt` run in CI without failing it.
 | Acquisition at N = 16 from 20 ppm | Before this release the FLL held while the reference was outside the DDMTD range, so a P1_N16_D8 run from +20 ppm and one from -20 ppm stayed in FLL for 2.5 ms of simulated time and were stopped. The detector now reports the side and a count value outside the range, and the FLL needs only a running link. A run with both changes on an earlier build locked its frequency 13.7 ms after the start from +20 ppm and held it for 20 ms, but its testbench failed to acquire the time, so no PPS or timestamp figure exists. Neither the released build nor -20 ppm has been run at N = 16. |
 | Ports in the no-beat band | A port whose frequency is within about 2^-N/4 of the helper clock (d near -2^-N) has no beat, so its records are flagged coarse. |
 | Gray copy minimum delay | The SDC bound on the Gray counter copies fails by 30 ps at the fast corner before clock tree synthesis. It needs hold repair in layout, which has not been run. |
-| Reconfiguration at the top level | The pending step, the candidate channel and the switchover are tested in the unit testbenches only. No closed-loop test of a latency re-trim, an asymmetry change or a switchover runs in CI. |
+| Reconfiguration tests at the top level | The `top-reconfig_*` tests keep `FFW_DMAX` at 7.6 ppm per epoch, far above the largest change they see (0.57 ppm), so their per-epoch FFW limit check can hardly fail. The exact match of every phase-locked FFW with the reference model is the binding check. `top-reconfig_tx_lat` changes the plant's TX PHY before the commit, and lock is lost while the time loop takes that up, so lock is watched only from the commit on. |
 | Switchover checks | The age of the candidate offset is not checked, an offset difference beyond about 2.1 s saturates the pending step, and the rebase without a valid phase on the old port has no directed test. |
 | Not run | `make pnr`, coverage and formal targets. The N = 14 and N = 16 lines of `make long`. `make synth` on this release. |
 | Macro read data | `mto_sync_fifo` relies on the fakeregfile read data holding while the read enable is low. The Liberty file does not say so. |
