@@ -6,7 +6,7 @@ RTL_F      := rtl/mto.f
 DV_F       := dv/dv.f
 VERILATOR  ?= verilator
 VFLAGS     := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-              --x-assign unique --x-initial unique -j 2 \
+              --x-assign unique --x-initial unique -j 2 --output-groups 32 \
               -CFLAGS -O1 +incdir+rtl +incdir+dv
 RUNFLAGS   := +verilator+rand+reset+2 +verilator+seed+1
 
