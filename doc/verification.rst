@@ -910,6 +910,143 @@ and the servo must end locked and aligned in phase lock.
 No figures of these tests are recorded here yet. They run in CI as pass or
 fail checks.
 
+Reference loss tests
+~~~~~~~~~~~~~~~~~~~~
+
+These tests take the servo from lock and alignment into holdover by each loss
+cause of the specification and bring it back. You find the code in
+``dv/tb/tb_loss_tests.svh``. The tests use the ``P1_N10_D16`` build and run
+in about 10 s each. The same file holds a lock test at a slower Sync rate and
+an alignment step test, described after the loss tests.
+
+Each loss test brings the block up as the exchange fault tests do, with the
+same committed settings (``EXCH_TIMEOUT`` 16, ``SLEW_MAX`` 125 ps and
+``FFW_DMAX`` 0.24 ppm per epoch). The firmware then enables only the
+``holdover`` interrupt and scores 60 us of records. The plant applies the
+cause in the middle of an epoch, so the rule gives exactly one entry epoch.
+
+=====================  =================================  ==========  ========================================
+Test                   Cause in the plant                 Length      Entry epoch by the rule
+=====================  =================================  ==========  ========================================
+``loss_link``          ``link_up[0]`` low                 30 us       First epoch at or after the change
+``loss_rx_clock``      ``rx_clk[0]`` gated low            30 us       First epoch at or after ``stopped``
+                                                                      rises, which must be 64 to 70 cycles
+                                                                      after the last RX edge
+``loss_rx_range``      Recovered clock pulled to          30 us       First epoch at or after ``in_range``
+                       +1500 ppm, outside the range                   falls, which must be within four beats
+                       of -732 to +976 ppm at N = 10                  (1744 cycles) of the frequency change
+``loss_phase``         ``hrst`` held                      12 epochs   Eighth epoch after the epoch of the
+                                                                      last phase sample
+``loss_exch_timeout``  Every Sync lost                    22 epochs   Sixteenth epoch after the epoch of the
+                                                                      last offset
+=====================  =================================  ==========  ========================================
+
+The master model keeps its timestamps true while it pulls the recovered clock
+(``pull_fs`` in ``mto_tb_master.sv``), so records before and after the pull
+are scored against the same plant. The link status comes from the
+``link_up`` vector in ``tb_top.sv``.
+
+The testbench records every epoch pulse, ``ph_ok`` in the epoch cycle, the
+FFW on ``m_ffw_data`` at E + 256 and the TOD at E + 60 and E + 96. It keeps
+its own ``ffw_avg`` with the rule of the Holdover section, from the last
+unlocked epoch before the loss, using the lock status of the ``SERVO_STS``
+polls. When the polls leave the lock onset open by an epoch, every onset they
+allow is tried and the closest is kept.
+
+=======================  =====================================================
+Check                    Pass criterion
+=======================  =====================================================
+Entry                    ``irq`` rises within 8 cycles of E + 64 of the epoch
+                         the rule gives
+FFW while held           Each held epoch equals the previous FFW moved towards
+                         the testbench average by at most ``FFW_DMAX``, within
+                         16 LSB (2^-44)
+Trim while held          Every ``TRIM`` reading in holdover is the same
+TOD while held           From E + 96 to E + 1084 of each held epoch,
+                         ``m_tod`` advances by nominal plus the frozen trim
+                         within ``SLEW_MAX``
+Exit                     The FFW does not move at the exit epoch, and
+                         ``holdover_exit`` is set
+Whole test               The TOD and FFW watches of the fault tests see no
+                         window beyond their limits
+Recovery                 Locked and aligned in phase lock within 500 us of the
+                         end of the cause
+Records                  60 us before the cause and 150 us after re-alignment,
+                         99.9 % within 50 ps and none beyond 200 ps, at least
+                         20 RX and 10 TX, none coarse
+=======================  =====================================================
+
+Slower Sync rate
+^^^^^^^^^^^^^^^^
+
+``lock_slow_sync`` runs the firmware sequence of the lock tests with
+``+SYNC_CYCLES=16384``, one Sync every 42 us, eight times the default period.
+The targets are those of the lock tests over 800 us after alignment. The run
+holds about 19 Syncs after alignment, so at least 15 RX and 50 TX records are
+required.
+
+Alignment step
+^^^^^^^^^^^^^^
+
+``align_step`` locks and aligns as the lock tests do and then moves the
+master's time 300 ns forward, leaving its clock alone. The TOD must slew by
+300 ns, and because 300 ns is 117.1875 cycles the alignment must also move the
+core clock phase by 0.1875 cycle (480 ps). Exchanges that straddle the jump or
+the slew pull the filtered mean path delay by up to half the jump, and it
+decays by 1/8 per Delay_Req, so the TOD keeps moving well after the slew.
+
+=======================  =====================================================
+Check                    Bound
+=======================  =====================================================
+Lock lost                After the jump
+Re-lock                  19 epochs of slew (300 ns at 16 ns per epoch), 38
+                         Delay_Req intervals for the filtered delay to fall
+                         from 150 ns below ``LOCK_OFS_THR``, 20 Sync
+                         intervals at ``TIME_KP`` 0.25 and ``LOCK_CNT`` + 2
+                         epochs, 744 us in all
+Re-align                 After re-lock, (\|r\| + \|e\|) / 5 ps + 11 +
+                         ``LOCK_CNT`` + 2 epochs, with r the residue of
+                         ``m_tod`` against the 2.56 ns grid and e the TOD
+                         error, both measured by the plant at re-lock. 5 ps
+                         is ``ALIGN_MAX`` x T, and 11 epochs cover the
+                         ``ALIGN_GAIN`` tail from 40 ps to 10 ps
+After re-alignment       ``aligned`` set in every poll for 150 us, the plant's
+                         residue within ``UNALIGN_THR`` (40 ps), and no
+                         overshoot past zero beyond 40 ps
+Records                  As for the loss tests, at least 20 RX and 8 TX
+=======================  =====================================================
+
+The residue passes zero by up to 11 ps after re-alignment (seeds 2 and 3),
+because the phase loop lags the setpoint ramp of 5 ps per epoch. The
+specification keeps ``aligned`` up to ``UNALIGN_THR``, so that is the limit
+the test applies.
+
+Results
+^^^^^^^
+
+Figures of seed 1. The epoch count is inclusive, counted from the first epoch
+at or after the cause. FFW error is the last held FFW against the testbench
+average. Times are after the end of the cause.
+
+=====================  =====  ========  =====  =====  ======  ======  =======
+Test                   Epoch  FFW       Exit   Lock   Align   RX rms  TX rms
+                       count  error     (us)   (us)   (us)    (ps)    (ps)
+=====================  =====  ========  =====  =====  ======  ======  =======
+``loss_link``          1      0 LSB     4.3    28.3   45.6    4.5     2.7
+``loss_rx_clock``      1      0 LSB     56.4   80.3   97.6    5.3     4.0
+``loss_rx_range``      1      0 LSB     15.1   36.9   56.4    4.5     3.1
+``loss_phase``         9      0 LSB     17.3   80.3   97.6    4.1     2.7
+``loss_exch_timeout``  16     0 LSB     2.2    10.8   28.2    4.6     3.4
+=====================  =====  ========  =====  =====  ======  ======  =======
+
+In every loss test the TOD advance in holdover matched nominal plus the
+frozen trim to within 0.01 ps per epoch, and no scored record was beyond
+50 ps. ``lock_slow_sync`` locked 116 us and aligned 357 us after the servo
+enable, with a periodic output mean of 0.3 ps and peak of 4.6 ps over 154
+edges. ``align_step`` lost lock 6.5 us after the jump, locked again after
+351 us (bound 744 us) and aligned after 549 us, 197 us after re-lock (bound
+237 us). The residue then passed zero by 4.3 ps and peaked at 10.6 ps.
+
 Planned tests
 -------------
 

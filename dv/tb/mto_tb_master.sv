@@ -66,9 +66,19 @@ module mto_tb_master (
   int resp_late = 0;
   int resp_lost = 0;
 
+  // Pull the recovered clock off frequency between two edges
+  longint pull_from_edge = -1;
+  longint pull_to_edge = -1;
+  longint pull_fs_per_edge = 0;
+
+  function automatic longint pull_fs(longint k);
+    if (pull_from_edge < 0 || k <= pull_from_edge) return 0;
+    return ((k < pull_to_edge ? k : pull_to_edge) - pull_from_edge) * pull_fs_per_edge;
+  endfunction
+
   // Return the master's emission time (real) of the word received at rx edge k
   function automatic longint emit_fs(longint k);
-    return cfg.master_phase_fs + k * T_FS;
+    return cfg.master_phase_fs + k * T_FS - pull_fs(k);
   endfunction
 
   function automatic bit [47:0] master_mac();

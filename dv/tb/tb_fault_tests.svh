@@ -594,6 +594,7 @@
       end
     end
     rd(A_SERVO_STS, sts);
+    loss_poll_note(sts);
     if (sts[2:0] != fault_state) begin
       state_change_fs.push_back($time);
       state_change_to.push_back(sts[2:0]);

@@ -149,6 +149,9 @@ module tb_top #(
   // Gate of the port 0 RX clock, opened and closed only while rx_clk0 is low
   logic rx_clk_run = 1'b1;
 
+  // Link status from the PCS of each port
+  logic [P-1:0] link_up = '1;
+
   assign s_rx_data[63:0] = port_rx_on[0] ? port_rx_word[0].data : s_rx0_data;
   assign s_rx_ctrl[7:0] = port_rx_on[0] ? port_rx_word[0].ctrl : s_rx0_ctrl;
   assign s_tx_data[63:0] = port_tx_on[0] ? port_tx_word[0].data : s_tx0_data;
@@ -205,7 +208,7 @@ module tb_top #(
       .s_tx_ctrl    (s_tx_ctrl),
       .m_tx_data    (m_tx_data),
       .m_tx_ctrl    (m_tx_ctrl),
-      .link_up      ({P{1'b1}}),
+      .link_up      (link_up),
       .s_apb_psel   (psel),
       .s_apb_penable(penable),
       .s_apb_pwrite (pwrite),
@@ -437,6 +440,7 @@ module tb_top #(
     end
 
     rd(A_SERVO_STS, sts);
+    loss_poll_note(sts);
     if (sts[4] && !locked_now) begin
       if (locked_fs == 0) begin
         locked_fs = $time;
@@ -525,6 +529,7 @@ module tb_top #(
   localparam int WORK_SERVICE = 0;
   localparam int WORK_FAULT_SERVICE = 1;
   localparam int WORK_REPORT = 2;
+  localparam int WORK_LOSS_SERVICE = 3;
   bit work_req = 0;
   bit work_done = 0;
   int work_cmd;
@@ -534,6 +539,7 @@ module tb_top #(
     case (work_cmd)
       WORK_SERVICE:       service_body();
       WORK_FAULT_SERVICE: fault_service_body();
+      WORK_LOSS_SERVICE:  loss_service_body();
       default:            report_status_body();
     endcase
     work_done = 1;
@@ -1023,7 +1029,7 @@ module tb_top #(
 
   function automatic bit group_test();
     return burst_test() || reset_test_selected(cfg.test) || cfg.test == "irq_sources" ||
-      fault_test_selected(cfg.test);
+      fault_test_selected(cfg.test) || loss_test_selected(cfg.test);
   endfunction
 
   // Line-rate and merge tests
@@ -1048,6 +1054,12 @@ module tb_top #(
   initial begin
     wait (identified);
     if (fault_test_selected(cfg.test)) fault_test_run();
+  end
+
+  // Reference loss, slow Sync and alignment step tests
+  initial begin
+    wait (identified);
+    if (loss_test_selected(cfg.test)) loss_test_run();
   end
 
   // Run the firmware and the lock test sequence
@@ -1250,5 +1262,6 @@ module tb_top #(
   `include "tb_reset_tests.svh"
   `include "tb_irq_tests.svh"
   `include "tb_fault_tests.svh"
+  `include "tb_loss_tests.svh"
 
 endmodule
