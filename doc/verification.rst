@@ -767,15 +767,23 @@ Target                 What it checks
                        seeds of 100,000 cycles).
 ``unit-servo``         The switchover rebase, the restart of acquisition on
                        an unqualified port change from PLL and from
-                       holdover, compared bit-exactly with the model.
+                       holdover, compared bit-exactly with the model. A
+                       switchover from port 0 to port 1 with ``ph_ok`` of
+                       port 0 first high and then low must give the
+                       switchover update and the six after it exactly the
+                       phase error of the rebased setpoint, sp + ph[1] -
+                       ph[0] or ph[1] + ``e_p``, with the lock kept.
 ``unit-txts``,         Random malformed MII streams (runts, frames without a
 ``unit-rxts``          terminate, back-to-back SOFs, error characters), with
                        every record checked against its own frame's TOD and
                        pending step and the counters balanced.
 =====================  ========================================================
 
-The switchover rebase when the old port has no valid phase is in the model
-and the RTL but has no directed test.
+With ``ph_ok`` of the old port low, the design gives the switchover update
+the error (sp - ph[r_old]) mod 2^32 of the untrusted phase, with sp from
+before the rebase, instead of ``e_p``. The update therefore drops the lock,
+and ``unit-servo`` fails this case. The updates after it follow the rebased
+sp = (ph[r] + ``e_p``) mod 2^32.
 
 Exchange fault tests
 ~~~~~~~~~~~~~~~~~~~~

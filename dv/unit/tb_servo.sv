@@ -1218,6 +1218,133 @@ module tb_servo;
     end_test("switchover");
   endtask
 
+  // Switchover from port 0 to port 1, with or without a valid phase on port 0
+  task automatic t_rebase(bit old_ok);
+    localparam logic [31:0] SKEW = 32'h2000_0000;
+    localparam logic [31:0] NUDGE = 32'h0008_0000;
+    localparam logic [31:0] LOST = 32'h4000_0000;
+    logic [31:0] sp_before, e_p_before, ph_old, ph_new;
+    logic [31:0] sp_valid, sp_invalid, sp_expected, sp_other;
+    logic [31:0] e_expected, e_other;
+    longint e;
+    int reseeds;
+    string name;
+    name = old_ok ? "rebase with port 0 valid" : "rebase with port 0 invalid";
+    $display("tb_servo: test switchover to port 1 with ph_ok of port 0 %0s", old_ok ? "high" : "low");
+
+    // Lock on port 0 with port 1 ahead by the skew
+    base_config();
+    port_defaults();
+    cfg_ref_port = 3'd0;
+    do_reset();
+    plant_ports   = '1;
+    plant_skew[1] = SKEW;
+    start_plant(20.0);
+    cfg_servo_en = 1;
+    run_epochs(80);
+    check(sts_servo_state == ST_PLL && sts_locked == 1, $sformatf("%s: locked on port 0", name));
+
+    // Move port 0 after the last update on it, so that the two rules disagree
+    to_next_epoch();
+    if (old_ok) plant_skew[0] = NUDGE;
+    else begin
+      plant_skew[0] = LOST;
+      ph_ok[0] = 0;
+    end
+    run_cycles(300);
+
+    // Commit port 1 with the handover and form both rules from the spec
+    to_commit_cycle(e);
+    sp_before = model.sp;
+    e_p_before = model.e_p;
+    ph_old = captured.port[0].ph;
+    ph_new = captured.port[1].ph;
+    check(captured.port[0].ph_ok == old_ok && captured.port[1].ph_ok == 1, $sformatf(
+          "%s: ph_ok %0b on port 0 and %0b on port 1 in cycle E",
+          name,
+          captured.port[0].ph_ok,
+          captured.port[1].ph_ok
+          ));
+    sp_valid = sp_before + ph_new - ph_old;
+    sp_invalid = ph_new + e_p_before;
+    sp_expected = old_ok ? sp_valid : sp_invalid;
+    sp_other = old_ok ? sp_invalid : sp_valid;
+    e_expected = sp_expected - ph_new;
+    e_other = sp_other - ph_new;
+    check(sp_expected != sp_other && e_expected != e_other, $sformatf(
+          "%s: rules differ, sp %0d against %0d", name, sp_expected, sp_other));
+    commit_applied = 1;
+    commit_handover = 1;
+    cfg_ref_port = 3'd1;
+    step();
+    check(model.did_switchover && model.sp == sp_expected && model.phase_err == e_expected,
+          $sformatf(
+          "%s: model sp %0d and e %0d, expected %0d and %0d",
+          name,
+          model.sp,
+          $signed(
+              model.phase_err
+          ),
+          sp_expected,
+          $signed(
+              e_expected
+          )
+          ));
+
+    // Check the switchover update in cycle E + 64
+    run_to(e + SERVO_LATENCY);
+    check($signed(sts_phase_err) == $signed(e_expected), $sformatf(
+          "%s: phase error %0d in E + 64, expected %0d, the other rule gives %0d",
+          name,
+          $signed(
+              sts_phase_err
+          ),
+          $signed(
+              e_expected
+          ),
+          $signed(
+              e_other
+          )
+          ));
+    check(sts_switchover == 1 && exch_reseed == 0 && sts_servo_state == ST_PLL && sts_locked == 1,
+          $sformatf(
+          "%s: switchover %0b, reseed %0b, state %0d, locked %0b in E + 64",
+          name,
+          sts_switchover,
+          exch_reseed,
+          sts_servo_state,
+          sts_locked
+          ));
+
+    // Follow the later updates on port 1 from the rebased setpoint
+    reseeds = 0;
+    for (int k = 1; k <= 6; k++) begin
+      to_commit_cycle(e);
+      ph_new = captured.port[1].ph;
+      e_expected = sp_expected - ph_new;
+      while (cyc < e + SERVO_LATENCY) begin
+        step();
+        reseeds += exch_reseed;
+      end
+      check($signed(sts_phase_err) == $signed(e_expected) && model.sp == sp_expected, $sformatf(
+            "%s: update %0d, phase error %0d, expected %0d from sp %0d",
+            name,
+            k,
+            $signed(
+                sts_phase_err
+            ),
+            $signed(
+                e_expected
+            ),
+            sp_expected
+            ));
+      check(sts_servo_state == ST_PLL && sts_locked == 1 && sts_switchover == 0, $sformatf(
+            "%s: update %0d in state %0d, locked %0b", name, k, sts_servo_state, sts_locked));
+    end
+    check(reseeds == 0, $sformatf("%s: %0d re-seeds after the switchover", name, reseeds));
+    end_test(name);
+  endtask
+
   // REF_PORT change without a switchover restarts acquisition from PLL or holdover
   task automatic t_ref_change(bit hold, bit handover = 0);
     servo_model alt;
@@ -1424,6 +1551,8 @@ module tb_servo;
     t_kp_change_idle();
     t_time_gain_change();
     t_switchover();
+    t_rebase(1);
+    t_rebase(0);
     t_ref_change(0);
     t_ref_change(1);
     t_ref_change(1, 1);
