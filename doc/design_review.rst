@@ -30,8 +30,11 @@ First review
        periods after phase lock, or an exchange timeout.
      - Acquisition from +20 and -20 ppm in the four ``top-lock_*`` tests.
        One directed loss test per cause, with the epochs from detection to
-       holdover checked against the model, in ``unit-servo``. Per-cause
-       loss tests at the top level are open.
+       holdover checked against the model, in ``unit-servo``. At the top
+       level ``top-loss_link``, ``top-loss_rx_clock``, ``top-loss_rx_range``,
+       ``top-loss_phase`` and ``top-loss_exch_timeout`` check the holdover
+       epoch against the rule, the held FFW, the frozen trim and a clean
+       return to lock and alignment.
    * - R2
      - The DDMTD phase is unambiguous only for -2^-N/3 < d < 2^-N. At N = 16
        with the oscillator 20 ppm slow the phase wrapped the wrong way and
@@ -84,8 +87,11 @@ First review
      - major
      - Alignment moves the setpoint and the TOD together every epoch, and an
        aligned status has its own threshold.
-     - Periodic-output measurement in the closed-loop tests. The second
-       message rate and the alignment step response are open.
+     - Periodic-output measurement in the closed-loop tests,
+       ``top-lock_slow_sync`` (one Sync every 16,384 cycles, eight times
+       slower) and ``top-align_step`` (a 300 ns jump of the master's time
+       while aligned, with re-lock and re-align times against bounds from
+       the loop gains).
    * - R8
      - APB4 drains one word every two cycles for all FIFOs, so back-to-back
        event frames on every port can only be absorbed for a burst.
@@ -309,7 +315,10 @@ already name.
        at one RX and one TX record per cycle.
      - ``unit-exch`` and ``unit-exchm`` (out of order, late, duplicated,
        lost, evicted, expired), and ``top-dreq_rate_2step``, a lock test with
-       Delay_Reqs at twice the round-trip rate and answers late and lost.
+       Delay_Reqs at twice the round-trip rate, 30 % of the answers 4 to
+       16 us late and 8 % lost. It sent 127 Delay_Reqs, saw 3 evictions and
+       4 expiries as the model expected, and held lock and alignment to the
+       end of the traffic.
    * - C2
      - A third SOF while two TX frames were open reused a slot, so a record
        could carry another frame's timestamp. On the RX side a third open
@@ -344,8 +353,12 @@ already name.
      - major
      - A CI test at N = 14 starts with the loops preset and holds and
        sweeps the RX phase across a core edge.
-     - ``top-merge_preset_n14``. ``top-merge_edge_n14`` stays in ``make
-       long`` and was not run.
+     - ``top-merge_preset_n14`` in CI. ``top-merge_edge_n14`` in ``make
+       long`` acquires from +20 ppm and aligns 7.76 ms after the servo
+       enable, then scores 8,849 RX timestamps on the reference clock
+       (6.1 ps rms, peak 13.5 ps), 3,744 on port 1's own clock (7.7 ps rms,
+       peak 14.1 ps) and 70 TX timestamps (7.1 ps rms, peak 11.7 ps), none
+       beyond 50 ps.
    * - C6
      - Lost, stale, duplicated and misaddressed messages, an outlier, a
        second master and a PLL holding ready low were tested only in unit
@@ -353,11 +366,21 @@ already name.
      - major
      - The master model produces these faults, and the firmware of the
        test checks the counters, the interrupts and the per-epoch limits.
-     - ``top-exch_faults_2step`` and ``top-exch_timeout_2step``.
+     - ``top-exch_faults_2step`` (ten faults, each counted and raising
+       its interrupt as the model expects, lock and alignment held, TOD
+       error peak 6.0 ps, FFW steps at most 0.34 of ``FFW_DMAX``) and
+       ``top-exch_timeout_2step`` (holdover 43.9 us after the last offset,
+       inside the one-epoch window of the timeout, and locked and aligned
+       again 8.7 us after the offsets resume).
    * - C7
      - A servo port comment said reconfiguration was not part of the
        release, and the full CI run took 43 minutes.
      - minor
      - The unused ``slew_rem`` servo input is gone. CI runs the tests and
-       the mutants side by side on every core.
+       the mutants side by side on every core. The closed-loop testbench
+       runs each test group, the APB driver and the FIFO service in
+       processes of their own, because the simulator inlined every task
+       into one C++ function of 210,000 lines that took over 20 minutes to
+       compile. A top build now takes about 2 minutes and the simulation
+       runs about ten times faster.
      - ``.ci/run`` (its time is given in the README).

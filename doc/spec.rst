@@ -1862,7 +1862,8 @@ phase is not trusted and the rebase keeps the error of the last phase-locked
 update instead (sp = (ph[r] + ``e_p``) mod 2^32). ``mto_regs`` qualifies a
 switchover only with ``ph_ok`` of r high in cycle E. The update then runs as usual on port r, so it
 takes ``ph``, ``ph_ok``, ``link``, ``stopped``, ``in_range`` and the phase
-sample flag of port r. e equals the error against r_old, the alignment adds
+sample flag of port r. e equals the error against r_old, or ``e_p`` when the
+phase of r_old is not trusted, the alignment adds
 to the rebased ``sp``, and a holdover entry or a hold keeps the rebased
 ``sp``. The switchover itself changes nothing else: the state stays PLL unless
 the usual rules leave it, ``locked``, ``aligned`` and the gap counts are not

@@ -239,8 +239,13 @@ module mto_servo #(
   wire [       HANDOVER_LOG2-1:0] fdet_low = smp_fdet[HANDOVER_LOG2-1:0];
 
   always @(posedge clk) begin
-    // Phase error and offset
-    err_reg <= setpoint_reg - smp_ph;
+    // Phase error and offset. A switchover away from a port without a valid
+    // phase keeps the error of the last phase-locked update, as its rebase does.
+    if (switchover && !smp_ph_ok_old) begin
+      err_reg <= prop_err_reg;
+    end else begin
+      err_reg <= setpoint_reg - smp_ph;
+    end
     ofs_cur_reg <= smp_ofs_new ? smp_ofs : ofs_last_reg;
 
     // Handover threshold
