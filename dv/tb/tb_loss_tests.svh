@@ -1,7 +1,5 @@
 // Reference loss, slow Sync and alignment step tests
 
-  localparam bit [11:0] A_TRIM_HI = 12'h20C;
-  localparam bit [11:0] A_TRIM_LO = 12'h210;
   localparam longint LOSS_EPOCH = 64'd1 << DDMTD_LOG2N;
   localparam longint LOSS_EPOCH_FS = LOSS_EPOCH * T_FS;
   localparam longint LOSS_FFW_LIMIT = 64'h0D1B_7176 * 64'd256;
