@@ -6,7 +6,7 @@ RTL_F      := rtl/mto.f
 DV_F       := dv/dv.f
 VERILATOR  ?= verilator
 VFLAGS     := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-              --x-assign unique --x-initial unique -j 2 --output-groups 32 \
+              --x-assign unique --x-initial unique -j 2 \
               -CFLAGS -O1 +incdir+rtl +incdir+dv
 RUNFLAGS   := +verilator+rand+reset+2 +verilator+seed+1
 
@@ -61,7 +61,7 @@ TOP_BUILDS := $(shell cat dv/tests/ci_tests.txt 2>/dev/null | grep -v '^\#' | aw
 $(BUILD)/top_%/sim: $(shell cat $(RTL_F) rtl/*/*.f rtl/*.f 2>/dev/null | grep '\.v$$') $(wildcard rtl/*.vh) $(wildcard dv/tb/*.sv dv/tb/*.svh dv/model/*.sv dv/model/*.svh dv/checkers/*.sv)
 	@mkdir -p $(BUILD)/top_$*
 	@echo "top build $*"
-	@$(VERILATOR) $(VFLAGS) --top-module tb_top -Mdir $(BUILD)/top_$* \
+	@$(VERILATOR) $(VFLAGS) --output-groups 32 --top-module tb_top -Mdir $(BUILD)/top_$* \
 	  $$(echo $* | tr '_' '\n' | sed -n 's/^P\([0-9]*\)$$/-GNUM_PORTS=\1/p;s/^N\([0-9]*\)$$/-GDDMTD_LOG2N=\1/p;s/^D\([0-9]*\)$$/-GTS_FIFO_DEPTH=\1/p') \
 	  -f $(RTL_F) -f $(DV_F) -f dv/tb/tb.f -o sim > $(BUILD)/top_$*.log 2>&1 \
 	  || { tail -30 $(BUILD)/top_$*.log; exit 1; }

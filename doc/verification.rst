@@ -779,11 +779,11 @@ Target                 What it checks
                        pending step and the counters balanced.
 =====================  ========================================================
 
-With ``ph_ok`` of the old port low, the design gives the switchover update
-the error (sp - ph[r_old]) mod 2^32 of the untrusted phase, with sp from
-before the rebase, instead of ``e_p``. The update therefore drops the lock,
-and ``unit-servo`` fails this case. The updates after it follow the rebased
-sp = (ph[r] + ``e_p``) mod 2^32.
+The rebase case with ``ph_ok`` of the old port low found a fault. The
+switchover update took the error (sp - ph[r_old]) mod 2^32 of the untrusted
+phase, with sp from before the rebase, instead of ``e_p``, and dropped the
+lock. The servo now forms ``e_p`` as the error of that update, and the case
+passes.
 
 Exchange fault tests
 ~~~~~~~~~~~~~~~~~~~~
