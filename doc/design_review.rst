@@ -384,3 +384,23 @@ already name.
        compile. A top build now takes about 2 minutes and the simulation
        runs about ten times faster.
      - ``.ci/run`` (its time is given in the README).
+   * - C8
+     - A switchover away from a port whose phase was not valid rebased the
+       setpoint to ph[r] + ``e_p``, but its own update still formed the
+       error from the old port's untrusted phase, so the FFW jumped and the
+       lock was lost.
+     - major
+     - The update of such a switchover takes ``e_p`` as its error.
+     - ``unit-servo`` (a directed switchover with ``ph_ok`` of the old port
+       high and then low, each checked exactly against its own rule for
+       the switchover update and the six after it).
+   * - C9
+     - The testbench's unlock threshold of 40 ps equalled the phase loop's
+       lag of the alignment ramp (``ALIGN_MAX``/alpha = 5 ps / (1/8)), so a
+       lock declared before alignment started was lost in two seeds of four
+       of ``top-lock_m20_2step``.
+     - minor
+     - The user guide gives the rule ``UNLOCK_PH_THR`` >= 2 x
+       ``ALIGN_MAX``/alpha, and the testbench programs 80 ps.
+     - ``top-lock_m20_2step`` on seeds 1 and 4 to 6, and every closed-loop
+       test on the new value.
