@@ -252,8 +252,14 @@ were joined at the top level.
      - The candidate offset has no age limit, so a switchover long after the
        candidate stopped can use a stale offset.
      - minor
-     - No change. Listed in the known issues.
-     - Not tested.
+     - Each exchange channel counts the epochs since its last offset as the
+       servo counts ``ofs_gap``. With ``EXCH_TIMEOUT`` not zero,
+       ``sts_cand_valid`` and ``sts_ref_valid`` clear when that count
+       reaches ``EXCH_TIMEOUT``, so the switchover is not qualified, and set
+       again with the next offset.
+     - ``unit-exch`` (both flags age out and come back in the specified
+       cycles), ``unit-exchm`` (random timeouts against the model) and
+       ``unit-regs`` (switchover to an aged-out candidate).
    * - T8
      - The qualification ignored the master identity, so a commit to
        another master used an offset measured against the candidate's.

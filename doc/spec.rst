@@ -1108,7 +1108,7 @@ Signal                  Dir  Width  Meaning
 ``sts_cand_mpd``        out  32     Candidate ``mpd_f``, saturated as
                                     ``sts_mpd``
 ``sts_ref_valid``       out  1      The reference channel has an accepted
-                                    offset since it last restarted
+                                    offset that has not aged out
 ``cand_cnt_inc``        out  10     Increment pulse of ``CXCNT[k]`` on bit k
 ======================  ===  =====  ==========================================
 
@@ -1126,10 +1126,23 @@ so it drops every record, counts nothing and sends no offset. The first
 records judged after an enable are those presented in the first cycle in
 which ``cfg_cand_en`` is set.
 
-``sts_ref_valid`` and ``sts_cand_valid`` clear in the cycle after their
-channel restarts and set together with its first ``ofs_valid`` (or
-``cand_ofs_valid``) after that. ``sts_cand_ofs`` and ``sts_cand_mpd`` keep
-their values across a restart and while the channel is disabled, as
+``sts_ref_valid`` and ``sts_cand_valid`` show that the channel holds an
+offset that is recent enough to use. Each channel keeps the age of its last
+accepted offset in epochs, which clears with every accepted offset and
+saturates at 65535. An epoch pulse in cycle E adds one to the age when the
+channel sent no offset in cycles E' + 1 to E, where E' is the previous epoch
+pulse. These are the cycles from which the servo takes the offset of the same
+epoch (see Update timing), so the epoch that takes the last offset does not
+count and the age is the number of later epochs. The flag sets together with
+the first ``ofs_valid`` (or ``cand_ofs_valid``) after a restart and stays set
+while ``EXCH_TIMEOUT`` is zero or the age is below it. When the epoch pulse in
+cycle E brings the age to ``EXCH_TIMEOUT``, the flag is low from cycle E + 3,
+and the next accepted offset sets it again in its own cycle. This is the
+epoch at which the servo in PLL, with ``time_en`` set, judges the reference
+lost for the same offsets. ``EXCH_TIMEOUT`` is read in every cycle, and a new value acts on the flag from
+the next cycle. A restart clears the flag and the age (see Timing).
+``sts_cand_ofs`` and ``sts_cand_mpd`` keep their values across a restart,
+while the channel is disabled and after the offset has aged out, as
 ``sts_ofs`` and ``sts_mpd`` do.
 
 Records
@@ -1804,12 +1817,15 @@ A switchover is qualified when, in cycle E, the old active
 ``REF_PORT``, the new ``MASTER_ID`` and ``MASTER_PORT`` equal the old active
 ``CAND_MASTER_ID`` and ``CAND_MASTER_PORT`` (the offset was measured against
 that master), ``PORT_STS.phase_ok`` of the new ``REF_PORT`` is set, the
-candidate channel has an accepted offset since it last
-restarted (``sts_cand_valid``), and the reference channel has one too
-(``sts_ref_valid``). o_c and o_r are the last accepted offsets of the
-candidate channel and of the reference channel in cycle E (``sts_cand_ofs``
-and ``sts_ofs``). With ``REF_PORT`` unchanged, \|s\| is below 2^34, so the
-amount always fits in 64 bits.
+candidate channel has an accepted offset that has not aged out
+(``sts_cand_valid``), and the reference channel has one too
+(``sts_ref_valid``). With ``EXCH_TIMEOUT`` not zero, a candidate whose
+offsets stopped is therefore not qualified once its last offset has aged out.
+The flags of cycle E include the ageing at every earlier epoch but not at E
+itself. o_c and o_r are the last accepted offsets of the candidate channel
+and of the reference channel in cycle E (``sts_cand_ofs`` and ``sts_ofs``).
+With ``REF_PORT`` unchanged, \|s\| is below 2^34, so the amount always fits
+in 64 bits.
 
 ``commit_handover`` is a pulse in cycle E + 1, with ``commit_applied``, for
 every qualified switchover, even when its amount is zero. ``pstep_valid`` is
@@ -1925,7 +1941,8 @@ Signal                  Dir   Width       Meaning
 ``sts_ofs``             in    64          Reference channel's last accepted
                                           offset (also o_r)
 ``sts_cand_valid``,     in    1           The candidate and the reference
-``sts_ref_valid``                         channel have an accepted offset
+``sts_ref_valid``                         channel have an offset that has
+                                          not aged out
 ``sts_cand_ofs``        in    64          Candidate channel's last accepted
                                           offset (o_c)
 ``sts_cand_mpd``        in    32          For ``CAND_MPD``
@@ -2022,9 +2039,9 @@ setup cycle. ``CAND_STS.valid`` is ``sts_cand_valid``. ``CAND_STS.count`` is
 kept in ``mto_regs_cnt``. It increments, saturating at 255, in every cycle in
 which ``cand_cnt_inc`` bit 7 (OFFSETS) is high, and clears in every other
 cycle in which ``sts_cand_valid`` is low, so it counts the accepted candidate
-offsets since the channel last restarted. A ``SNAP.capture`` write copies
-``tod_sec``, ``tod_ns`` and ``tod_frac`` in its access cycle, which is the
-TOD before any step applied in that cycle.
+offsets since the channel last restarted or its offset last aged out. A
+``SNAP.capture`` write copies ``tod_sec``, ``tod_ns`` and ``tod_frac`` in its
+access cycle, which is the TOD before any step applied in that cycle.
 
 The interrupt status is kept in ``mto_regs_irq``. Its sources are taken
 without a register stage from these signals:

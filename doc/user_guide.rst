@@ -513,13 +513,15 @@ channel:
 
 The handover keeps the phase error and the FFW, and the lock and aligned
 status stay. If the switchover is not qualified when the commit applies (no
-candidate offset or no reference offset since the channel last restarted,
-another master, or no valid phase on the new port), the servo restarts
-acquisition on the new port from FLL with the FFW held, and the time loop
-then removes the new offset at the slew limit. Switch soon after a fresh
-candidate offset, because the block does not check its age. Offset
-differences above about 2.1 s saturate the pending step, so step the TOD
-instead.
+candidate offset or no reference offset since the channel last restarted or
+in the last ``EXCH_TIMEOUT`` epochs, another master, or no valid phase on the
+new port), the servo restarts acquisition on the new port from FLL with the
+FFW held, and the time loop then removes the new offset at the slew limit.
+When the candidate's offsets stop for ``EXCH_TIMEOUT`` epochs,
+``CAND_STS.valid`` and the count clear, and they return with the next
+offset. With ``EXCH_TIMEOUT`` at zero the age is not checked, so switch soon
+after a fresh candidate offset. Offset differences above about 2.1 s
+saturate the pending step, so step the TOD instead.
 
 Holdover and recovery
 ~~~~~~~~~~~~~~~~~~~~~
@@ -565,8 +567,7 @@ Not available in this release
    * - Feature
      - State
    * - Switchover checks
-     - The age of the candidate offset is not checked, and an offset
-       difference beyond the pending step's range saturates.
+     - An offset difference beyond the pending step's range saturates.
 
 What was run
 ------------

@@ -751,8 +751,9 @@ Target                 What it checks
                        per-epoch slew bound. 719,967 checks.
 ``unit-regs``          The pending-step amount of every kind of commit
                        against a 128-bit model of the rule, the qualification
-                       of a switchover (each missing condition, another
-                       master, no valid phase on the new port),
+                       of a switchover (each missing condition, a candidate
+                       whose offset aged out, another master, no valid
+                       phase on the new port),
                        ``commit_handover``, the new registers and counters,
                        and ``DGL_WIN``'s reset at N = 10, 14 and 16.
 ``unit-exch``          The Delay_Req table with answers out of order, late,
@@ -760,7 +761,10 @@ Target                 What it checks
                        steps removed from t2 and t3, both channels on their
                        own ports, generation changes between a Sync and its
                        Follow_Up and between a Delay_Req and its Delay_Resp,
-                       and the delay filter shift of a latency commit.
+                       the delay filter shift of a latency commit, and both
+                       valid flags ageing out after ``EXCH_TIMEOUT`` epochs
+                       without an offset, with the offset in and just after
+                       the epoch cycle, and returning with the next offset.
 ``unit-exchm``         Random record streams with the same faults, random
                        commits with latency and identity changes, compared
                        every cycle with the reference model (335 checks, 24

@@ -13,6 +13,8 @@ module mto_exch_gate (
     input  wire [31:0] cfg_ofs_gate,
     input  wire [ 7:0] cfg_reseed_cnt,
     input  wire [ 3:0] cfg_dly_filt,
+    input  wire [15:0] cfg_exch_timeout,
+    input  wire        epoch,
     input  wire        s_valid,
     input  wire        s_kind,
     input  wire        s_big,
@@ -409,6 +411,34 @@ module mto_exch_gate (
     end
   end
 
+  // Age the last accepted offset in epochs
+  //
+  // An epoch counts only when no offset came out since the epoch before, as
+  // the servo counts ofs_gap, so the flag drops at the epoch at which the
+  // servo judges the same offsets lost.
+  reg        ofs_fresh_reg;
+  reg [15:0] ofs_age_reg;
+  reg        ofs_live_reg;
+
+  wire ofs_age_step = epoch && !ofs_fresh_reg && !ofs_valid_reg && !(&ofs_age_reg);
+  wire ofs_aged = (cfg_exch_timeout != 16'd0) && (ofs_age_reg >= cfg_exch_timeout);
+
+  always @(posedge clk) begin
+    if (rst || clear) begin
+      ofs_fresh_reg <= 1'b0;
+      ofs_age_reg   <= 16'd0;
+      ofs_live_reg  <= 1'b0;
+    end else begin
+      ofs_fresh_reg <= ofs_valid_reg || (ofs_fresh_reg && !epoch);
+      if (ofs_take) begin
+        ofs_age_reg <= 16'd0;
+      end else if (ofs_age_step) begin
+        ofs_age_reg <= ofs_age_reg + 16'd1;
+      end
+      ofs_live_reg <= ofs_take || (ofs_seen_reg && !ofs_aged);
+    end
+  end
+
   // Saturate mpd_f for status
   always @(posedge clk) begin
     if (rst) begin
@@ -429,7 +459,7 @@ module mto_exch_gate (
   assign sts_ofs_big = big_reg;
   assign sts_big_sec = big_sec_reg;
   assign sts_big_ns  = big_ns_reg;
-  assign sts_valid   = ofs_seen_reg;
+  assign sts_valid   = ofs_live_reg;
   assign dly_outlier = dly_outlier_reg;
   assign ofs_outlier = ofs_outlier_reg;
   assign reseed_inc  = dly_restart_reg || ofs_restart_reg;

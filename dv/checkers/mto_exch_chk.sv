@@ -25,6 +25,8 @@ module mto_exch_chk (
     input logic [63:0] ofs,
     input logic [63:0] sts_ofs,
     input logic        sts_valid,
+    input logic        epoch,
+    input logic [15:0] cfg_exch_timeout,
     input logic [ 9:0] cnt_inc
 );
 
@@ -90,7 +92,13 @@ module mto_exch_chk (
   a_valid_with_ofs :
   assert property (ofs_valid |-> sts_valid);
   a_valid_rises_with_ofs :
-  assert property ($rose(sts_valid) |-> ofs_valid);
+  assert property ($rose(sts_valid) |-> ofs_valid ||
+                   ($past(cfg_exch_timeout) != $past(cfg_exch_timeout, 2)));
+
+  // Valid status falls at a restart, an epoch or a new EXCH_TIMEOUT
+  a_valid_falls_for_cause :
+  assert property ($fell(sts_valid) |-> $past(clear) || $past(epoch, 2) ||
+                   ($past(cfg_exch_timeout) != $past(cfg_exch_timeout, 2)));
 
   // A restart silences the channel from the next cycle
   a_clear_quiet :
@@ -208,31 +216,33 @@ module mto_exch_dreq_chk #(
 endmodule
 
 bind mto_exch_chan mto_exch_chk u_exch_chk (
-    .clk           (clk),
-    .rst           (rst),
-    .clear         (clear),
-    .step          (step),
-    .shift_valid   (u_gate.shift_valid),
-    .shift_write   (u_gate.e2_shift_reg),
-    .dly_write     (u_gate.e2_seed_reg || u_gate.e2_filt_reg),
-    .held_old      (held_sync_old_reg),
-    .s_rx_valid    (s_rx_valid),
-    .s_tx_valid    (s_tx_valid),
-    .pair_valid    (pair_valid_reg),
-    .filtered_left (filtered_left),
-    .gate_in_valid (u_gate.pre2_valid_reg),
-    .gate_st0_valid(u_gate.e0_valid_reg),
-    .gate_st1_valid(u_gate.e1_valid_reg),
-    .gate_st2_valid(u_gate.e2_valid_reg),
-    .dly_restart   (u_gate.dly_restart_reg),
-    .ofs_restart   (u_gate.ofs_restart_reg),
-    .dly_outlier   (dly_outlier),
-    .ofs_outlier   (ofs_outlier),
-    .ofs_valid     (ofs_valid),
-    .ofs           (ofs),
-    .sts_ofs       (sts_ofs),
-    .sts_valid     (sts_valid),
-    .cnt_inc       (cnt_inc)
+    .clk             (clk),
+    .rst             (rst),
+    .clear           (clear),
+    .step            (step),
+    .shift_valid     (u_gate.shift_valid),
+    .shift_write     (u_gate.e2_shift_reg),
+    .dly_write       (u_gate.e2_seed_reg || u_gate.e2_filt_reg),
+    .held_old        (held_sync_old_reg),
+    .s_rx_valid      (s_rx_valid),
+    .s_tx_valid      (s_tx_valid),
+    .pair_valid      (pair_valid_reg),
+    .filtered_left   (filtered_left),
+    .gate_in_valid   (u_gate.pre2_valid_reg),
+    .gate_st0_valid  (u_gate.e0_valid_reg),
+    .gate_st1_valid  (u_gate.e1_valid_reg),
+    .gate_st2_valid  (u_gate.e2_valid_reg),
+    .dly_restart     (u_gate.dly_restart_reg),
+    .ofs_restart     (u_gate.ofs_restart_reg),
+    .dly_outlier     (dly_outlier),
+    .ofs_outlier     (ofs_outlier),
+    .ofs_valid       (ofs_valid),
+    .ofs             (ofs),
+    .sts_ofs         (sts_ofs),
+    .sts_valid       (sts_valid),
+    .epoch           (epoch),
+    .cfg_exch_timeout(cfg_exch_timeout),
+    .cnt_inc         (cnt_inc)
 );
 
 bind mto_exch_dreq mto_exch_dreq_chk u_dreq_chk (

@@ -186,6 +186,12 @@ class exch_chan_model;
   int                 dly_rej;
   int                 ofs_rej;
 
+  // Age of the last accepted offset in epochs
+  bit                 ofs_seen;
+  bit                 ofs_fresh;
+  int                 ofs_age;
+  bit                 epoch_prev;
+
   // ASYM of the last cycles, read by an offset at n + XL_ASYM
   logic        [31:0] asym_hist    [16];
 
@@ -225,6 +231,7 @@ class exch_chan_model;
     filt_backlog = 0;
     filt_prev = 0;
     cycle = 0;
+    epoch_prev = 0;
     writes = 0;
     n_offsets = 0;
     n_delays = 0;
@@ -249,6 +256,9 @@ class exch_chan_model;
     ofs_seed = 1;
     dly_rej = 0;
     ofs_rej = 0;
+    ofs_seen = 0;
+    ofs_fresh = 0;
+    ofs_age = 0;
   endfunction
 
   // Drop work in flight and start over, keeping mpd_f and ofs_pred
@@ -263,7 +273,6 @@ class exch_chan_model;
     filt_backlog = 0;
     filt_prev = 0;
     clear_channel();
-    out.sts_valid = 0;
   endfunction
 
   // Keep running across a generation change, and move the filter in the slot of a delay pair
@@ -394,7 +403,8 @@ class exch_chan_model;
             out.ofs_valid = 1;
             out.ofs = o[63:0];
             out.sts_ofs = o[63:0];
-            out.sts_valid = 1;
+            ofs_seen = 1;
+            ofs_age = 0;
             out.cnt_inc[XC_OFFSETS] = 1;
             n_offsets++;
           end
@@ -612,12 +622,26 @@ class exch_chan_model;
     exch_ev_t keep[$];
     exch_ev_t due_now[$];
     int filt;
+    bit ofs_shown;
+    bit live;
 
     // Pulses last one cycle
+    ofs_shown = out.ofs_valid;
     out.ofs_valid = 0;
-    out.cnt_inc   = 0;
+    out.cnt_inc = 0;
 
-    if (do_restart || hold) restart();
+    // Judge and age the last offset, with the epoch one cycle late as the gate sees it
+    //
+    // An epoch counts only when no offset came out since the epoch before it.
+    live = ofs_seen && (cfg.exch_timeout == 0 || ofs_age < int'(cfg.exch_timeout));
+    if (epoch_prev && !ofs_fresh && !ofs_shown && ofs_age < 65535) ofs_age++;
+    ofs_fresh  = ofs_shown || (ofs_fresh && !epoch_prev);
+    epoch_prev = epoch;
+
+    if (do_restart || hold) begin
+      restart();
+      live = 0;
+    end
 
     // Show mpd_f of this cycle next cycle
     out.sts_mpd = mpd_status(mpd_f);
@@ -639,6 +663,7 @@ class exch_chan_model;
     end
     events = keep;
     foreach (due_now[i]) run_event(due_now[i], cfg);
+    out.sts_valid = out.ofs_valid || live;
 
     // Re-seed both gates for later decisions
     if (reseed) begin

@@ -291,6 +291,12 @@ module tb_exch;
     logic    [31:0] big_sec;
     logic    [31:0] big_ns;
     bit             ofs_seen;
+    bit             ofs_live;
+
+    // Age of the last offset in epochs, and whether an offset came since the last epoch
+    int             ofs_age;
+    bit             ofs_fresh;
+    bit             epoch_prev;
 
     // Observed pulses for the directed checks
     int             obs_cnt        [  CNT_W];
@@ -320,6 +326,9 @@ module tb_exch;
       backlog        = 0;
       expire_backlog = 0;
       ofs_seen       = 0;
+      ofs_live       = 0;
+      ofs_age        = 0;
+      ofs_fresh      = 0;
       for (int i = 0; i < ENTRIES; i++) dreq[i].valid = 0;
     endfunction
 
@@ -329,6 +338,7 @@ module tb_exch;
       samples.delete();
       stamp       = 0;
       valid_last  = 0;
+      epoch_prev  = 0;
       mpd_f       = 0;
       pred        = 0;
       sts_ofs     = 0;
@@ -569,7 +579,7 @@ module tb_exch;
     // pulse and the records of the cycle are applied in that order, as in the channel.
     function int step(input int c, input view_t v, input shown_t o);
       logic [CNT_W-1:0] exp_cnt;
-      bit exp_valid, active, bad;
+      bit exp_valid, exp_sts_valid, active, bad;
       i128_t exp_ofs, exp_mpd;
       int arrivals, expiries;
       exp_cnt   = 0;
@@ -618,12 +628,13 @@ module tb_exch;
       expiries += expire_backlog;
       exp_cnt[K_EXPIRE] = (expiries != 0);
       expire_backlog = expiries - int'(exp_cnt[K_EXPIRE]);
+      exp_sts_valid = exp_valid || ofs_live;
 
       // Compare
       active = (o.cnt_inc != 0) || (exp_cnt != 0) || o.ofs_valid || exp_valid;
       bad = (o.cnt_inc !== exp_cnt) || (o.ofs_valid !== exp_valid) ||
           (exp_valid && (sext64(o.ofs) != exp_ofs)) || (sext64(o.sts_ofs) != sts_ofs) ||
-          (i128_t'({96'd0, o.sts_mpd}) != exp_mpd) || (o.sts_valid !== ofs_seen);
+          (i128_t'({96'd0, o.sts_mpd}) != exp_mpd) || (o.sts_valid !== exp_sts_valid);
       if (has_big) bad = bad || (o.big !== big) || (o.big_sec !== big_sec) || (o.big_ns !== big_ns);
       if (bad && (mismatches_shown < 20)) begin
         mismatches_shown++;
@@ -631,7 +642,7 @@ module tb_exch;
             "tb_exch: FAIL cycle %0d %s: cnt_inc %b exp %b, ofs_valid %0d exp %0d, ofs %0d exp %0d",
             c, name, o.cnt_inc, exp_cnt, o.ofs_valid, exp_valid, $signed(o.ofs), exp_ofs);
         $display("tb_exch:   sts_ofs %0d exp %0d, sts_mpd %0d exp %0d, valid %0d exp %0d",
-                 $signed(o.sts_ofs), sts_ofs, o.sts_mpd, exp_mpd, o.sts_valid, ofs_seen);
+                 $signed(o.sts_ofs), sts_ofs, o.sts_mpd, exp_mpd, o.sts_valid, exp_sts_valid);
         if (has_big)
           $display(
               "tb_exch:   big %0d/%0d/%0d exp %0d/%0d/%0d",
@@ -658,6 +669,16 @@ module tb_exch;
         obs_ofs.push_back(sext64(o.ofs));
         obs_ofs_cycle.push_back(c);
       end
+
+      // Judge the offset age for the next cycle, then count the epoch the gate sees now
+      //
+      // The epoch reaches the gate one cycle late and counts only when no offset came out
+      // since the epoch before it. An offset shown now has cleared the age.
+      if (exp_valid) ofs_age = 0;
+      ofs_live = !v.change && ofs_seen && ((v.timeout == 0) || (ofs_age < int'(v.timeout)));
+      if (epoch_prev && !ofs_fresh && !exp_valid && (ofs_age < 65535)) ofs_age++;
+      ofs_fresh  = exp_valid || (ofs_fresh && !epoch_prev);
+      epoch_prev = v.epoch;
 
       // Restart drops everything in flight except the shift of an earlier generation change
       //
@@ -2185,6 +2206,99 @@ module tb_exch;
     commit();
   endtask
 
+  // Offset age against EXCH_TIMEOUT
+
+  task automatic case_ofs_age();
+    int n, m, first;
+    int ep[6];
+    start_case("valid flags age out after EXCH_TIMEOUT epochs without an offset");
+    cfg_exch_timeout = 16'd3;
+    cand_setup(2);
+    restart_channels();
+    sync_pair(q_of(1600, 0), 30 * NS, 2000 * NS, 0);
+    delay_pair(q_of(1600, 100000), 30 * NS, 2000 * NS);
+    cand_seed(q_of(1600, 200000), 60 * NS);
+    drain();
+    mark();
+
+    // Last candidate offset in the first epoch cycle, last reference offset one cycle later
+    n = cycle;
+    put_rx(port_of(1), rec_rx(`MTO_MSG_SYNC, next_sync_seq(1), wts(q_of(1600, 400000)), ts94(
+           q_wts(wts(q_of(1600, 400000))) + 60 * NS + 2000 * NS), 0, 0, '0, 1));
+    wait_cycles(1);
+    put_rx(port_of(0), rec_rx(`MTO_MSG_SYNC, next_sync_seq(0), wts(q_of(1600, 400000)), ts94(
+           q_wts(wts(q_of(1600, 400000))) + 30 * NS + 2000 * NS), 0));
+    wait_cycles(14);
+    for (int i = 0; i < 6; i++) begin
+      epoch = 1'b1;
+      ep[i] = cycle;
+      wait_cycles(40);
+    end
+    check(pulse_at(1, K_OFS, n) == ep[0], $sformatf(
+          "candidate offset in the first epoch cycle, at epoch + %0d", pulse_at(1, K_OFS, n) - ep[0]));
+    check(pulse_at(0, K_OFS, n) == ep[0] + 1, $sformatf(
+          "reference offset one cycle after it, at epoch + %0d", pulse_at(0, K_OFS, n) - ep[0]));
+
+    // The epoch of an offset's own window does not count, the third after it does
+    first = first_from(cand_model.valid_fall, n);
+    check(first == ep[3] + 3, $sformatf(
+          "sts_cand_valid falls at fourth epoch + %0d, expected + 3", first - ep[3]));
+    first = first_from(ref_model.valid_fall, n);
+    check(first == ep[4] + 3, $sformatf(
+          "sts_ref_valid falls at fifth epoch + %0d, expected + 3", first - ep[4]));
+    check(!sts_cand_valid && !sts_ref_valid, "both valid flags low without offsets");
+    check(sts_cand_ofs == 64'(60 * NS - CAND_ASYM) && sts_ofs == 64'(30 * NS),
+          "stale offsets still shown");
+
+    // The next offset sets each flag again with its cand_ofs_valid or ofs_valid
+    n = cycle;
+    both_syncs(q_of(1600, 600000), 35 * NS, 65 * NS, 2000 * NS);
+    drain();
+    check(first_from(cand_model.valid_rise, n) == n + 15 && pulse_at(1, K_OFS, n) == n + 15,
+          $sformatf("sts_cand_valid rises at record + %0d with its offset at record + %0d",
+                    first_from(cand_model.valid_rise, n) - n, pulse_at(1, K_OFS, n) - n));
+    check(first_from(ref_model.valid_rise, n) == n + 15 && pulse_at(0, K_OFS, n) == n + 15,
+          $sformatf("sts_ref_valid rises at record + %0d with its offset at record + %0d",
+                    first_from(ref_model.valid_rise, n) - n, pulse_at(0, K_OFS, n) - n));
+    check(last_ofs(1) == 65 * NS - CAND_ASYM && last_ofs(0) == 35 * NS, $sformatf(
+          "fresh offsets %0d and %0d", last_ofs(0), last_ofs(1)));
+
+    // An offset in every window keeps the flags up
+    m = cycle;
+    for (int i = 0; i < 6; i++) begin
+      epoch = 1'b1;
+      wait_cycles(4);
+      both_syncs(q_of(1600, 700000 + 1000 * i), 35 * NS, 65 * NS, 2000 * NS);
+      wait_cycles(20);
+    end
+    drain();
+    check(first_from(cand_model.valid_fall, m) < 0 && first_from(ref_model.valid_fall, m) < 0,
+          "valid flags held with an offset between epochs");
+
+    // Age both out again, then EXCH_TIMEOUT = 0 shows the held offsets as valid
+    pulse_epochs(5, 40);
+    drain();
+    check(!sts_cand_valid && !sts_ref_valid, "both valid flags low again");
+    commit_slot();
+    cfg_exch_timeout = 16'd0;
+    cfg_gen = cfg_gen + 8'd1;
+    last_commit = cycle;
+    m = cycle;
+    wait_cycles(5);
+    check(first_from(cand_model.valid_rise, m) == m + 1 && first_from(ref_model.valid_rise, m
+          ) == m + 1, "both valid flags rise the cycle after EXCH_TIMEOUT = 0");
+    m = cycle;
+    pulse_epochs(20, 40);
+    drain();
+    check(first_from(cand_model.valid_fall, m) < 0 && first_from(ref_model.valid_fall, m) < 0,
+          "no ageing with EXCH_TIMEOUT = 0");
+    expect_counts("aged candidate", 0, 0, 0, 0, 0, 0, 0, 8, 0, 0, 1);
+    expect_counts("aged reference", 0, 0, 0, 0, 0, 0, 0, 8, 0, 0, 0);
+    cfg_cand_en   = 1'b0;
+    cfg_cand_port = 3'd2;
+    commit();
+  endtask
+
   // Generation changes without a restart
 
   // First cycle at or after from in which sts_mpd (or sts_cand_mpd) shows want
@@ -2709,6 +2823,7 @@ module tb_exch;
     case_gen_cand();
     case_random(20000);
     case_record_before_restart();
+    case_ofs_age();
     drain();
     check(model_checks > 1000, $sformatf("model compared %0d active cycles", model_checks));
     $display("tb_exch: model compared %0d active cycles", model_checks);

@@ -1971,6 +1971,51 @@ module tb_regs;
     commit_quiet();
   endtask
 
+  // Candidate whose offsets stopped, as the exchange shows it at its age limit:
+  // sts_cand_valid low and the last offset still held
+  task automatic test_stale_candidate();
+    $display("tb_regs: switchover to a candidate whose offset aged out");
+    write_field("EXCH_TIMEOUT", "EPOCHS", 3);
+    set_reference(0, 1, 1);
+    check(cfg_exch_timeout == 16'd3, "EXCH_TIMEOUT of 3 epochs active");
+
+    // Count three offsets of a fresh candidate
+    @(negedge clk);
+    sts_cand_valid   = 1'b1;
+    sts_ref_valid    = 1'b1;
+    sts_cand_ofs     = 64'd1000;
+    sts_ofs          = 64'd400;
+    cand_pulse_phase = 0;
+    cand_pulse_left  = 3;
+    wait (cand_pulse_left == 0);
+    wait_idle(3);
+    read_expect(addr_of("CAND_STS"), 32'h0000_0301, "fresh candidate with three offsets");
+
+    // Age it out and commit the switchover
+    @(negedge clk);
+    sts_cand_valid = 1'b0;
+    wait_idle(2);
+    read_expect(addr_of("CAND_STS"), 32'd0, "aged-out candidate without valid flag or count");
+    read_expect(addr_of("CAND_OFS_LO"), 32'd1000, "aged-out candidate offset still shown");
+    write_field("REF_PORT", "PORT", 1);
+    pstep_case("stale candidate", 0, 1, 64'd400, 64'd1000, 1, 64'd0);
+    check(cfg_ref_port == 1, "reference moved without a handover");
+
+    // A new offset sets the flag again and qualifies the way back
+    set_reference(1, 1, 0);
+    @(negedge clk);
+    sts_cand_valid   = 1'b1;
+    sts_ref_valid    = 1'b1;
+    cand_pulse_phase = 0;
+    cand_pulse_left  = 1;
+    wait (cand_pulse_left == 0);
+    wait_idle(3);
+    read_expect(addr_of("CAND_STS"), 32'h0000_0101, "candidate valid again with one offset");
+    write_field("REF_PORT", "PORT", 0);
+    pstep_case("candidate fresh again", 1, 1, 64'd400, 64'd1000, 1, -64'sd600 * 65536);
+    write_field("EXCH_TIMEOUT", "EPOCHS", 0);
+  endtask
+
   task automatic test_pstep();
     int        r;
     int        c;
@@ -2098,6 +2143,7 @@ module tb_regs;
       write_field("REF_PORT", "PORT", 1);
       pstep_case("qualified with equal offsets", 1, 1, 64'd777, 64'd777, 1, 64'd0);
       check(handovers_seen > 0, "handover seen");
+      test_stale_candidate();
 
       // Saturation at the 48-bit boundary of the amount in 2^-16 ns
       set_reference(1, 1, 0);
