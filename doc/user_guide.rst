@@ -518,8 +518,8 @@ in the last ``EXCH_TIMEOUT`` epochs, another master, or no valid phase on the
 new port), the servo restarts acquisition on the new port from FLL with the
 FFW held, and the time loop then removes the new offset at the slew limit.
 When the candidate's offsets stop for ``EXCH_TIMEOUT`` epochs,
-``CAND_STS.valid`` and the count clear, and they return with the next
-offset. With ``EXCH_TIMEOUT`` at zero the age is not checked, so switch soon
+``CAND_STS.valid`` and the count clear. The next offset sets the flag again,
+and the count starts over from it. With ``EXCH_TIMEOUT`` at zero the age is not checked, so switch soon
 after a fresh candidate offset. Offset differences above about 2.1 s
 saturate the pending step, so step the TOD instead.
 
