@@ -124,7 +124,7 @@ Tests listed in `dv/tests/known_fail.txt` run in CI without failing it.
 | Ports in the no-beat band | A port whose frequency is within about 2^-N/4 of the helper clock (d near -2^-N) has no beat, so its records are flagged coarse. |
 | Gray copy minimum delay | The SDC bound on the Gray counter copies fails by 30 ps at the fast corner before clock tree synthesis. It needs hold repair in layout, which has not been run. |
 | Reconfiguration tests at the top level | The `top-reconfig_*` tests keep `FFW_DMAX` at 7.6 ppm per epoch, far above the largest change they see (0.57 ppm), so their per-epoch FFW limit check can hardly fail. The exact match of every phase-locked FFW with the reference model is the binding check. `top-reconfig_tx_lat` changes the plant's TX PHY before the commit, and lock is lost while the time loop takes that up, so lock is watched only from the commit on. |
-| Switchover checks | The age of the candidate offset is not checked, and an offset difference beyond about 2.1 s saturates the pending step. |
+| Switchover range | An offset difference beyond about 2.1 s between the two references saturates the pending step of a switchover. Firmware steps the TOD for such differences. |
 | Not run | `make pnr`, coverage and formal targets. The N = 14 and N = 16 lines of `make long`. `make synth` on this release. |
 | Macro read data | `mto_sync_fifo` relies on the fakeregfile read data holding while the read enable is low. The Liberty file does not say so. |
 | Size | The last synthesis, of the previous release, gave 387,441 cells for the default build, far above the 40,000-cell guidance for one layout run. |
