@@ -239,11 +239,29 @@ The phase-locked loop then slips cycles without end. The FFW swings between
 loop with 3 epochs of delay locks from 60 ppm with these gains and from
 75 ppm with twice the bandwidth, but from no offset above 100 ppm.
 
-At N = 14 an epoch is 42 us, so acquisition and alignment take longer than CI
-allows. A run of a ``P1_N14_D8`` build with ``+RUN_US=16000`` locks 2.7 ms and
-aligns 7.6 ms after the servo is enabled, and then meets every target
-(periodic output 6.8 ps mean and 11.5 ps peak, RX and TX timestamps within
-8 ps).
+At N = 14 an epoch is 42 us and at N = 16 it is 168 us, so acquisition and
+alignment take longer than CI allows. These runs are in ``make long``, with
+``+SECOND_SHIFT_MS`` putting a second boundary after the alignment. Alignment
+moves at most ``ALIGN_MAX`` (5 ps) per epoch, so a residue near half a cycle
+takes 256 epochs to remove, 43 ms at N = 16.
+
+==============================  =====  =======  ============  ===========  ===========  =====
+Test                            Lock   Aligned  Periodic      RX           TX           PPS
+                                (ms)   (ms)     output        timestamps   timestamps
+==============================  =====  =======  ============  ===========  ===========  =====
+``lock_p20_2step_p4_n14_d16``   1.85   9.10     -2.6, -12.6   0.8, -7.4    1.1, 5.4     -9.6
+``lock_m20_2step_p4_n14_d16``   2.56   5.75     -2.8, -15.2   1.3, 11.0    1.6, 9.8     -0.7
+``lock_m20_1step_p1_n16_d8``    19.46  23.32    -2.4, -6.6    1.9, 5.7     2.3, 4.9     -3.8
+``lock_m20_2step_p1_n16_d8``    9.06   15.77    -15.0, -32.2  11.1, 26.1   11.7, 27.8   -4.6
+P20_2STEP_N16_ROW
+P20_1STEP_N16_ROW
+==============================  =====  =======  ============  ===========  ===========  =====
+
+In ``lock_m20_2step_p1_n16_d8`` the timestamps were 11 ps late on average
+against the master's time, but within 10 ps of the slave's own TOD. The error
+is the time loop's remaining offset during the window and not the
+timestamping's. It is within the targets, and its cause has not been looked
+into.
 
 Reset and step tests
 ~~~~~~~~~~~~~~~~~~~~

@@ -338,10 +338,15 @@ def draw(args):
 
 # Run
 def sh(command, cwd, timeout=None):
-    """Run a shell command in its own process group, returning (rc, seconds, output)."""
+    """Run a shell command in its own process group, returning (rc, seconds, output).
+
+    The group stays in the caller's session, so the mutants share the CPU with
+    the tests that CI runs beside them instead of each taking a scheduler group
+    of its own.
+    """
     begin = time.time()
     proc = subprocess.Popen(command, cwd=cwd, shell=True, stdout=subprocess.PIPE,
-                            stderr=subprocess.STDOUT, text=True, start_new_session=True)
+                            stderr=subprocess.STDOUT, text=True, process_group=0)
     try:
         output, _ = proc.communicate(timeout=timeout)
         rc = proc.returncode
