@@ -16,7 +16,11 @@
     dist_kind_e kind;
     longint on_fs;
     longint off_fs;
+    longint poll_fs;
   } dist_window_t;
+
+  // Time of the last RX FIFO level read
+  longint rx_poll_fs = 0;
 
   // Slave TOD error at the RX edge that takes a Sync's SOF word, in fs
   typedef struct {
@@ -361,6 +365,7 @@
     bit [31:0] lvl, sts, port;
     bit [31:0] w[4];
     for (int dir = 0; dir < 2; dir++) begin
+      if (dir == 0) rx_poll_fs = $time;
       rd(dir ? A_TXLVL0 : A_RXLVL0, lvl);
       repeat (int'(lvl[6:0])) begin
         for (int k = 0; k < 4; k++) rd((dir ? A_TXREC0 : A_RXREC0) + 12'(4 * k), w[k]);
@@ -567,8 +572,9 @@
     note($sformatf("core reset in Sync %0d", seq));
     close_scoring();
     rst <= 1;
-    win.kind   = DIST_CORE;
-    win.on_fs  = $time;
+    win.kind    = DIST_CORE;
+    win.on_fs   = $time;
+    win.poll_fs = rx_poll_fs;
     core_watch = 1;
     repeat (32) @(posedge clk);
 
@@ -880,7 +886,12 @@
         dist_window_t w;
         w = dist_windows[k];
         case (w.kind)
-          DIST_CORE: if (edge_fs > w.on_fs - 3 * US_FS && edge_fs < w.off_fs + US_FS) want = -1;
+          // A core reset flushes the records that arrived after the last FIFO poll
+          DIST_CORE: begin
+            if (edge_fs > (w.poll_fs < w.on_fs ? w.poll_fs : w.on_fs) - 3 * US_FS &&
+                edge_fs < w.off_fs + US_FS)
+              want = -1;
+          end
           DIST_PORT, DIST_STOP: begin
             // A stop keeps the word of its last edge, a reset loses the word of its first edge
             cut_fs = w.kind == DIST_STOP ? w.on_fs + T_FS / 2 : w.on_fs - T_FS / 2;

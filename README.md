@@ -80,34 +80,40 @@ checkers are SystemVerilog.
 
 ## Measured results
 
-Every figure below was measured by the make target named with it. The
-closed-loop tests run at `DDMTD_LOG2N` = 10 with one port, a 5 us fiber each
-way, 5 ps rms recovered-clock jitter and a Sync every 5.3 us, and score every
-record read after the aligned status is set. The figures of the rows marked
-(a) come from the last run of the target on an earlier build of this release,
-before the generation change without a restart, the step restart of the
-exchange and the FLL change outside the DDMTD range were added. Rows marked
-(b) were measured on the previous release and not re-run on this one. CI runs
-every target of the table except `make synth` as a pass or fail check.
+Every figure below was measured by the make target named with it, on this
+release. The closed-loop tests run with a 5 us fiber each way, 5 ps rms
+recovered-clock jitter and a Sync every 5.3 us, and score every record read
+after the aligned status is set. CI runs every `top-*` and `unit-*` target of
+the table as a pass or fail check. The `make long` runs (marked L) ran on the
+RTL before the last two fixes (the error of a switchover from a port without
+a valid phase, and the age limit of the channel offsets), which change
+nothing that a lock or line-rate test exercises. `make synth` (marked S) ran
+before the counter banks of `mto_regs_cnt` were merged into one loop.
 
 | Measurement | Target | Result | Make target |
 |---|---|---|---|
-| Lock from +20 ppm, two-step master (a) | | locked 199.5 us, aligned 304.3 us after enable | `top-lock_p20_2step` |
-| Periodic output against the master, mean / peak (a) | 100 ps / 400 ps | -0.10 ps / -20.25 ps over 782 edges | `top-lock_p20_2step` |
-| PPS against the master at the second boundary (a) | 400 ps | 1.18 ps | `top-lock_p20_2step` |
-| RX and TX timestamps against the true SFD instant (a) | 50 ps for 99.9 %, never 200 ps | none beyond 50 ps, peak 13.7 ps, 2.9 ps and 2.4 ps rms | `top-lock_p20_2step` |
-| RX timestamps with the RX edge held on and swept across a core edge (b) | 50 ps / 200 ps | 4,453 timestamps, 5.3 ps rms, peak 14.5 ps | `top-merge_edge_n10` |
-| Merged timestamps, unit level, phases held and swept, N = 10 (b) | 50 ps / 200 ps | 5.2 ps and 5.9 ps rms, peak 34 ps | `unit-ddmtd` |
+| Lock from +20 ppm, two-step master, N = 10 | | locked 233.6 us, aligned 288.6 us after enable | `top-lock_p20_2step` |
+| Periodic output against the master, mean / peak | 100 ps / 400 ps | -0.01 ps / 4.36 ps over 782 edges | `top-lock_p20_2step` |
+| PPS against the master at the second boundary | 400 ps | -0.04 ps | `top-lock_p20_2step` |
+| RX and TX timestamps against the true SFD instant | 50 ps for 99.9 %, never 200 ps | none beyond 50 ps, peak 8.3 ps, 2.2 ps and 1.8 ps rms | `top-lock_p20_2step` |
+| Lock from +20 and -20 ppm at N = 14, four ports (L) | as above | aligned 9.10 and 5.75 ms, PPS -9.6 and -0.7 ps, periodic peak 12.6 and 15.2 ps, timestamps peak 11.0 ps | `top-lock_p20_2step_p4_n14_d16`, `top-lock_m20_2step_p4_n14_d16` |
+| Lock from -20 ppm at N = 16, one-step and two-step master (L) | as above | aligned 23.3 and 15.8 ms, PPS -3.8 and -4.6 ps, periodic peak 6.6 and 32.2 ps, timestamps peak 5.7 and 27.8 ps | `top-lock_m20_1step_p1_n16_d8`, `top-lock_m20_2step_p1_n16_d8` |
+N16_P20_ROWS| Lock at P = 1, D = 8 and at P = 8, D = 64, N = 10 (L) | as above | both aligned 288.6 us, timestamps peak 8.3 ps | `top-lock_p20_2step_p1_n10_d8`, `top-lock_p20_2step_p8_n10_d64` |
+| RX timestamps with the RX edge held on and swept across a core edge, N = 14 (L) | 50 ps / 200 ps | 8,849 on the reference clock (6.1 ps rms, peak 13.5 ps), 3,744 on port 1's own clock (7.7 ps rms, peak 14.1 ps), 70 TX (peak 11.7 ps) | `top-merge_edge_n14` |
 | One-step editor latency, edited or not | identical | 13 cycles for every start and terminate word, 20,989 words | `unit-txts` |
 | Edited frames decoded by tshark against the model | all fields | 2,547 frames, 0 mismatches | `pcap-check` |
 | Records of a random malformed TX stream (runts, lost terminates, back-to-back SOFs, error characters) | each record its own frame's TOD | 4,000 frames, every record correct, counters balanced | `unit-txts` |
+| Record conservation at line rate, bursts on every port in both directions | exactly one record each | P = 1 / D = 8: 20 of 20 per direction; P = 8 / D = 64: 68 of 68 per port and direction; overflow drops exactly as predicted (13 at D = 8, 69 at D = 64) | `top-linerate_p1_n10_d8`, `top-linerate_p8_n10_d64`, `top-linerate_overflow_p1_n10_d8`, `top-linerate_overflow_p8_n16_d64` (L) |
+| Reconfiguration while locked: gain, asymmetry, RX and TX latency, switchover, refused commit, commit at a reference loss, rollover during a slew | no TOD step, at most `SLEW_MAX` per epoch, FFW within `FFW_DMAX` | largest TOD move 8.01 ns per epoch against a 16.01 ns bound, every phase-locked FFW equal to the model, TOD within 5 ps of the plant after settling | `top-reconfig_*` |
+| Loss of the reference per cause (link, stopped RX clock, frequency out of range, missing phase samples, exchange timeout) | holdover at the rule's epoch, FFW held, clean return | every holdover at the epoch of the rule, held FFW equal to the average, trim frozen, relock and realign within 100 us | `top-loss_*` |
+| Exchange faults from the master (ten kinds) | counted, interrupt raised, lock held | every count and interrupt as the model expects, TOD peak 6.0 ps, FFW steps at most 0.34 of the limit | `top-exch_faults_2step` |
+| Delay_Reqs at twice the round-trip rate, answers late and lost | lock held, table counts as the model | 127 Delay_Reqs, 3 evictions and 4 expiries as expected, lock and alignment held | `top-dreq_rate_2step` |
 | Pending step exports and drain, exact against a model | exact | 719,967 checks, 0 failed | `unit-tod` |
-| Delay_Req table and candidate channel against the reference model | bit-exact | 335 checks, 24 random streams of 100,000 cycles | `unit-exchm` |
-| Record conservation at line rate, 4 ports, both directions (b) | exactly one record each | 136 records, none lost or duplicated | `top-linerate_lossless_apbgap` |
-| Cells, default build (4 ports, N = 14, depth 16) (b) | | 387,441 cells, 56,768 um2 | `make synth` |
-| Worst setup slack at the slow corner: clk / hclk / rx_clk (b) | >= 0 | +690.4 ps / +63.6 ps / +47.8 ps | `make synth` |
-| Interrupt sources at the top level: raised, masked, cleared (b) | each source seen | 14 sources, 132 checks pass | `top-irq_sources` |
-| Mutants: killed / proved equivalent / waived, of the 30 live rows | | 24 / 5 / 1, with 4 rows gone (last runs, M12 and M18 after the restart test) | `make mutants` |
+| Delay_Req table, offset age and candidate channel against the reference model | bit-exact | 13,422 directed checks; 335 checks on 24 random streams of 100,000 cycles | `unit-exch`, `unit-exchm` |
+| Cells, default build (4 ports, N = 14, depth 16) (S) | | 449,772 cells, 66,258 um2 | `make synth` |
+| Worst setup slack at the slow corner: clk / hclk / rx_clk (S) | >= 0 | +212.6 ps / +63.6 ps / +50.8 ps | `make synth` |
+| Mutants: killed / proved equivalent / waived, of the 30 live rows | | 24 / 5 / 1, with 4 rows gone | `make mutants` |
+| CI wall time | 45 min | CI_TIME | `.ci/run` |
 
 Synthesis is before placement (ideal clocks, no wire load). Layout has not
 been run. At this size the block is to be placed and routed unit by unit with
