@@ -216,21 +216,22 @@ separate timestamping errors from time-loop errors.
 Results
 ~~~~~~~
 
-The figures below are from the ``P1_N10_D16`` build. Each run simulates
-3.58 ms (1.40 million core cycles) in about 60 to 90 s, and the build takes
-about 100 s. Lock and aligned times count from the commit that enables the
-servo. Timestamp and output errors are mean and peak in ps.
+The figures below are from the ``P1_N10_D16`` build in the CI run. Each run
+simulates 3.58 ms (1.40 million core cycles) in about one to three minutes,
+and the build takes about two minutes on a quiet machine. Lock and aligned
+times count from the commit that enables the servo. Timestamp and output
+errors are mean and peak in ps.
 
-==================  =====  =======  ===========  ===========  ===========  ===
+==================  =====  =======  ===========  ===========  ===========  =====
 Test                Lock   Aligned  Periodic     RX           TX           PPS
                     (us)   (us)     output       timestamps   timestamps
-==================  =====  =======  ===========  ===========  ===========  ===
-``lock_p20_2step``  200    302      -0.1, -18.6  0.1, 15.8    0.2, 12.3    2.2
-``lock_m20_1step``  176    713      -0.3, -17.7  0.1, 16.1    0.1, 12.6    1.5
-``lock_p20_1step``  205    304      -0.1, -16.9  0.2, 14.3    0.2, 13.1    1.1
-``lock_m20_2step``  176    711      -0.2, -19.4  0.2, 16.8    0.1, 11.6    0.1
+==================  =====  =======  ===========  ===========  ===========  =====
+``lock_p20_2step``  234    289      -0.0, 4.4    0.0, 8.3     0.1, 6.3     -0.0
+``lock_m20_1step``  184    520      0.1, 19.1    -0.1, -15.5  -0.1, -11.7  -0.2
+``lock_p20_1step``  147    168      0.2, 6.2     -0.3, -24.7  -0.4, -17.7  -1.0
+``lock_m20_2step``  181    520      0.2, 18.5    -0.1, -14.3  -0.1, -10.6  -1.0
 ``acq_p150_2step``  none   none
-==================  =====  =======  ===========  ===========  ===========  ===
+==================  =====  =======  ===========  ===========  ===========  =====
 
 In ``acq_p150_2step`` the FLL hands over when ``|fdet|`` falls below 2^(37-N),
 which is 122 ppm at N = 10, while the oscillator is still about 120 ppm off.
