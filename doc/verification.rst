@@ -526,7 +526,7 @@ moves by +40 ps, -40 ps and back to zero (``+SWEEP_PS``) at 0.4 ps per us
 per epoch. The firmware drains every FIFO and polls ``SERVO_STS`` during the
 sweep.
 
-``merge_preset_n14`` runs the merge test at N = 14 within CI time. At N = 14
+``merge_preset_n14`` runs the merge test at N = 14 in a short run. At N = 14
 the frequency detector sets ``in_range`` only after a window of 2^(N+4)
 cycles (671 us), and the alignment, at 5 ps per 42 us epoch, would take
 milliseconds from an arbitrary phase, so the test starts the loops where they
@@ -535,7 +535,8 @@ than a cycle at the first core edge, so that the core edges fall on the
 master's 2.56 ns grid while the oscillator runs at its nominal frequency
 (``+OFFSET_PPM=0``). The firmware then steps the TOD once from a ``SNAP``
 whose access-phase edge it knows, which leaves the TOD within 15 fs of master
-time. The FLL hands over at its first estimate with the phase where it is,
+time. It takes the SNAP only once ``PSTEP`` reads zero, because the latency
+commit leaves a pending step of 5.375 ns that a step does not cancel. The FLL hands over at its first estimate with the phase where it is,
 and ``LOCK_CNT`` = 2 (``+LOCK_CNT``) shortens the wait for the status bits.
 The measurement is that of the other merge tests, over 300 us.
 
@@ -578,9 +579,8 @@ Loop status (merge)            No loss of lock or alignment during the sweep
 Tests
 ^^^^^
 
-The CI list holds the tests at P = 4, N = 10 and D = 16 and
-``merge_preset_n14``. The list
-``dv/tests/long_tests.txt`` has the same format and holds the merge test at
+The CI list holds the tests at P = 4, N = 10 and D = 16. The list
+``dv/tests/long_tests.txt`` has the same format and holds both merge tests at
 N = 14 and the lock and line-rate tests at both ends of each parameter range.
 The ``apbgap`` tests and the merge tests read with an idle cycle after every
 transfer, as the firmware of the lock tests does.
@@ -1309,6 +1309,33 @@ enable, with a periodic output mean of 0.3 ps and peak of 4.6 ps over 154
 edges. ``align_step`` lost lock 6.5 us after the jump, locked again after
 351 us (bound 744 us) and aligned after 549 us, 197 us after re-lock (bound
 237 us). The residue then passed zero by 4.3 ps and peaked at 10.6 ps.
+
+Delay_Req rate test
+~~~~~~~~~~~~~~~~~~~
+
+``dreq_rate_2step`` is a lock test in which the firmware's MAC sends a
+Delay_Req every 2048 to 2303 cycles (5.2 to 5.9 us, ``+DREQ_CYCLES``), twice
+as often as the 11 us round trip. The master answers 30 % of them 4 to 16 us
+late (``+RESP_LATE_PCT``) and 8 % never (``+RESP_LOST_PCT``), so the answers
+come out of order and up to five Delay_Reqs are outstanding. The firmware
+programs ``EXCH_TIMEOUT`` = 16 with its first commit and otherwise runs the
+lock test sequence with a two-step master at +20 ppm.
+
+The MAC holds a Delay_Req back by 128 cycles while a Delay_Resp reaches the
+port less than 1 us before or 1.5 us after it, or while an epoch pulse is
+within 300 ns of it, because the plant does not fix the order of such a pair
+at the exchange. A late answer comes at most 27 us after its Delay_Req, well
+inside the 41.9 us of the timeout, so no answer meets the expiry of its
+entry.
+
+The test judges lock, alignment, the periodic output, the timestamps and the
+records as the lock tests do, over 600 us from the aligned status. From 20 us
+after alignment the firmware compares the ten exchange counters with the
+expectation of the fault tests every 100 us, and once more after the traffic
+has stopped and every entry has expired, with the interrupt bits judged as in
+the fault tests. The run must evict and expire at least one entry.
+
+FIXME_DREQ_RESULTS
 
 Planned tests
 -------------

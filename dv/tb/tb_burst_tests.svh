@@ -699,12 +699,20 @@
     end
   endtask
 
-  // Step the TOD to master time from a SNAP taken at a known core edge
+  // Step the TOD to master time from a SNAP taken at a known core edge. A step leaves the
+  // pending step of the latency commit in place, so the SNAP waits until it has drained.
   task automatic preset_exact();
     bit [31:0] hi, lo, ns, frac;
-    longint snap_fs, amount;
+    longint snap_fs, amount, limit_fs;
     real err_ps;
-    serve_for(64'd10_000_000_000);
+    limit_fs = $time + 64'd200_000_000_000;
+    do begin
+      serve_for(64'd2_000_000_000);
+      rd(A_PSTEP_HI, hi);
+      rd(A_PSTEP_LO, lo);
+    end while ({hi, lo} != 0 && $time < limit_fs);
+    check({hi, lo} == 0, $sformatf("pending step drained before the SNAP (PSTEP %0d)",
+                                   longint'({hi, lo})));
 
     // Write SNAP, noting the edge that starts the access phase
     @(posedge clk);

@@ -72,7 +72,7 @@
     int cnt[XCNT_N];
     longint last_offset_fs;
     longint offset_fs[$];
-    real worst_normal_ns;
+    real least_outlier_ns;
     int delay_samples;
 
     function new();
@@ -80,12 +80,12 @@
       mpd_f_ns = 0.0;
       ofs_pred_ns = 0.0;
       last_offset_fs = 0;
-      worst_normal_ns = 0.0;
+      least_outlier_ns = 1.0e30;
       delay_samples = 0;
       restart();
     endfunction
 
-    // Clear the channel as a generation change does
+    // Clear the channel as a restart does
     function void restart();
       last_v = 0;
       held_v = 0;
@@ -126,6 +126,8 @@
       end
       if (g != 0.0 && (x_ns > g || x_ns < -g)) begin
         cnt[ofs_gate ? XK_OFS_OUTLIER : XK_DLY_OUTLIER]++;
+        if (x_ns < least_outlier_ns && x_ns > -least_outlier_ns)
+          least_outlier_ns = x_ns < 0.0 ? -x_ns : x_ns;
         if (ofs_gate) ofs_rej++;
         else dly_rej++;
         if ((ofs_gate ? ofs_rej : dly_rej) >= (reseed_cnt == 0 ? 1 : reseed_cnt)) begin
@@ -142,8 +144,6 @@
       end
       if (ofs_gate) ofs_rej = 0;
       else dly_rej = 0;
-      if (x_ns > worst_normal_ns) worst_normal_ns = x_ns;
-      if (-x_ns > worst_normal_ns) worst_normal_ns = -x_ns;
       return 1;
     endfunction
 
@@ -301,7 +301,6 @@
 
   // Plant-side watches of the limits and the loop
   bit fault_watch = 0;
-  longint fault_watch_fs = 0;
   int tod_windows = 0;
   int tod_violations = 0;
   real tod_worst_ratio = 0.0;
@@ -777,7 +776,6 @@
     fault_limits();
     fault_serve(2 * (64'd1 << DDMTD_LOG2N) * T_FS + 40 * US_FS);
     fault_watch = 1;
-    fault_watch_fs = $time;
     fault_serve(10 * US_FS);
     fault_snapshot(x, irq_bits);
     fault_base(x);
@@ -875,6 +873,12 @@
             ));
     check(fx_count_errors == 0, $sformatf("%0d readings differ from the expectation",
                                           fx_count_errors));
+    if (fx.cnt[XK_DLY_OUTLIER] + fx.cnt[XK_OFS_OUTLIER] > 0)
+      note($sformatf(
+           "smallest sample the expectation rejected at a gate %.1f ns, against %.3f ns of TOD error",
+           fx.least_outlier_ns,
+           tod_err_peak_ps / 1000.0
+           ));
 
     // Timestamps of every record read after alignment
     note(fault_rx_stats.show());
@@ -986,7 +990,7 @@
   // Syncs lost for longer than the exchange timeout
   task automatic fault_run_timeout();
     bit [31:0] x[XCNT_N];
-    bit [31:0] irq_bits, status, sts;
+    bit [31:0] irq_bits, status;
     int outage_us;
     longint outage_fs, start_fs, stop_fs, epoch_fs, timeout_fs, last_before, first_after;
     longint relock_fs, t;
@@ -1101,12 +1105,15 @@
 
   // Firmware's MAC for the Delay_Req rate test, on port 0 in place of the lock tests' sender.
   // A Delay_Req is held back while a Delay_Resp reaches the port within about a microsecond of
-  // it, or an epoch pulse within 300 ns, because the testbench does not know the order of such
+  // it, or an epoch pulse within 200 ns, because the testbench does not know the order of such
   // a pair at the exchange.
   bit own_dreq_on = 0;
   bit dreq_mode = 0;
   int own_dreq_sent = 0;
   int own_dreq_held = 0;
+  bit own_dreq_stop = 0;
+  longint own_dreq_first_fs = 0;
+  longint own_dreq_last_fs = 0;
   initial begin
     xword_t q[$];
     xword_t w;
@@ -1123,11 +1130,11 @@
     seq = 0;
     forever begin
       @(posedge clk);
-      if (q.size() == 0 && traffic_on && cycles >= next_cycle) begin
+      if (q.size() == 0 && traffic_on && !own_dreq_stop && cycles >= next_cycle) begin
         clash = 0;
         foreach (u_master.resp_q[i]) begin
           arrive = u_master.resp_q[i].due_fs + cfg.fiber_ms_fs;
-          if (arrive < $time + 64'd1_500_000_000 && arrive + US_FS > $time - US_FS) clash = 1;
+          if (arrive < $time + 64'd500_000_000 && arrive + US_FS > $time - US_FS) clash = 1;
         end
         for (int i = truth.wire_log.size() - 1; i >= 0 && i >= truth.wire_log.size() - 8; i--)
         if (truth.wire_log[i].msg.msg_type == MSG_DELAY_RESP &&
@@ -1139,7 +1146,7 @@
           longint period, phase;
           period = (64'd1 << DDMTD_LOG2N) * T_FS;
           phase = ($time + 64'd100_000_000 - (fx_epoch_fs[$] - cfg.master_t0_fs)) % period;
-          if (phase < 64'd300_000_000 || phase > period - 64'd300_000_000) clash = 1;
+          if (phase < 64'd200_000_000 || phase > period - 64'd200_000_000) clash = 1;
         end
         if (clash) begin
           own_dreq_held++;
@@ -1154,6 +1161,8 @@
           xgmii_encode(eth_frame(PTP_MCAST, {8'h02, cfg.own_id[39:0]}, 16'h88F7, ptp_bytes(m)),
                        srng.below(2) * 4, 2, q);
           own_dreq_sent++;
+          if (own_dreq_first_fs == 0) own_dreq_first_fs = $time;
+          own_dreq_last_fs = $time;
         end
       end
       w = q.size() > 0 ? q.pop_front() : XIDLE;
@@ -1277,18 +1286,21 @@
       end
     end
 
-    // Stop and let the unanswered entries expire. The exchange timeout then
-    // takes the servo to holdover, so lock is judged up to this point.
+    // Stop the Delay_Reqs and let the unanswered entries expire while the Syncs go on
+    own_dreq_stop = 1;
+    note("Delay_Reqs off, waiting for the table to empty");
+    serve_for(FAULT_TIMEOUT * (64'd1 << DDMTD_LOG2N) * T_FS + 30 * US_FS);
+    fault_snapshot(x, irq_bits);
+    fault_judge("Delay_Req table after the Delay_Reqs", x, irq_bits);
     lock_lost  = lock_losses;
     align_lost = align_losses;
     traffic_on = 0;
-    note("traffic off, waiting for the table to empty");
-    serve_for(FAULT_TIMEOUT * (64'd1 << DDMTD_LOG2N) * T_FS + 30 * US_FS);
-    fault_snapshot(x, irq_bits);
-    fault_judge("Delay_Req table after the traffic", x, irq_bits);
+    note("traffic off, draining");
+    serve_for(30 * US_FS);
     note($sformatf(
-         "%0d Delay_Reqs sent (%0d held back for a Delay_Resp), %0d answered late, %0d never; expected in all %0d evictions, %0d expiries, %0d stale Delay_Resps, %0d delay samples",
+         "%0d Delay_Reqs sent, %.2f us apart on average (%0d sends put off by 128 cycles), %0d answered late, %0d never; expected in all %0d evictions, %0d expiries, %0d stale Delay_Resps, %0d delay samples",
          own_dreq_sent,
+         fs_to_us(own_dreq_last_fs - own_dreq_first_fs) / real'(own_dreq_sent - 1),
          own_dreq_held,
          u_master.resp_late,
          u_master.resp_lost,

@@ -87,6 +87,8 @@ module tb_top #(
   localparam bit [11:0] A_CAND_OFS_HI = 12'h234;
   localparam bit [11:0] A_CAND_OFS_LO = 12'h238;
   localparam bit [11:0] A_PORT_STS0 = 12'h240;
+  localparam bit [11:0] A_PSTEP_HI = 12'h280;
+  localparam bit [11:0] A_PSTEP_LO = 12'h284;
   localparam bit [11:0] A_FDET0 = 12'h260;
   localparam bit [11:0] A_PSTEP_HI = 12'h280;
   localparam bit [11:0] A_PSTEP_LO = 12'h284;
