@@ -90,8 +90,6 @@ module tb_top #(
   localparam bit [11:0] A_PSTEP_HI = 12'h280;
   localparam bit [11:0] A_PSTEP_LO = 12'h284;
   localparam bit [11:0] A_FDET0 = 12'h260;
-  localparam bit [11:0] A_PSTEP_HI = 12'h280;
-  localparam bit [11:0] A_PSTEP_LO = 12'h284;
   localparam bit [11:0] A_CNT0 = 12'h800;
   localparam bit [11:0] A_XCNT = 12'hA00;
   localparam bit [11:0] A_CXCNT = 12'hA40;
