@@ -526,7 +526,7 @@ moves by +40 ps, -40 ps and back to zero (``+SWEEP_PS``) at 0.4 ps per us
 per epoch. The firmware drains every FIFO and polls ``SERVO_STS`` during the
 sweep.
 
-``merge_preset_n14`` runs the merge test at N = 14 in a short run. At N = 14
+``merge_preset_n14`` runs the merge test at N = 14 within CI time. At N = 14
 the frequency detector sets ``in_range`` only after a window of 2^(N+4)
 cycles (671 us), and the alignment, at 5 ps per 42 us epoch, would take
 milliseconds from an arbitrary phase, so the test starts the loops where they
@@ -579,9 +579,9 @@ Loop status (merge)            No loss of lock or alignment during the sweep
 Tests
 ^^^^^
 
-The CI list holds the tests at P = 4, N = 10 and D = 16. The list
-``dv/tests/long_tests.txt`` has the same format and holds both merge tests at
-N = 14 and the lock and line-rate tests at both ends of each parameter range.
+The CI list holds the tests at P = 4, N = 10 and D = 16 and
+``merge_preset_n14``. The list ``dv/tests/long_tests.txt`` has the same format
+and holds ``merge_edge_n14`` and the lock and line-rate tests at both ends of each parameter range.
 The ``apbgap`` tests and the merge tests read with an idle cycle after every
 transfer, as the firmware of the lock tests does.
 
@@ -1314,8 +1314,8 @@ Delay_Req rate test
 ~~~~~~~~~~~~~~~~~~~
 
 ``dreq_rate_2step`` is a lock test in which the firmware's MAC sends a
-Delay_Req every 2048 to 2303 cycles (5.2 to 5.9 us, ``+DREQ_CYCLES``), twice
-as often as the 11 us round trip. The master answers 30 % of them 4 to 16 us
+Delay_Req every 1600 to 1855 cycles (4.1 to 4.7 us, ``+DREQ_CYCLES``), more
+than twice as often as the 11 us round trip. The master answers 30 % of them 4 to 16 us
 late (``+RESP_LATE_PCT``) and 8 % never (``+RESP_LOST_PCT``), so the answers
 come out of order and up to five Delay_Reqs are outstanding. The firmware
 programs ``EXCH_TIMEOUT`` = 16 with its first commit and otherwise runs the
@@ -1329,10 +1329,11 @@ inside the 41.9 us of the timeout, so no answer meets the expiry of its
 entry.
 
 The test judges lock, alignment, the periodic output, the timestamps and the
-records as the lock tests do, over 600 us from the aligned status. From 20 us
-after alignment the firmware compares the ten exchange counters with the
-expectation of the fault tests every 100 us, and once more after the traffic
-has stopped and every entry has expired, with the interrupt bits judged as in
+records as the lock tests do, over 300 us from the aligned status
+(``+MEAS_US``). From 20 us after alignment the firmware compares the ten
+exchange counters with the expectation of the fault tests every 100 us, and
+once more after the Delay_Reqs have stopped and every entry has expired while
+the Syncs go on, with the interrupt bits judged as in
 the fault tests. The run must evict and expire at least one entry.
 
 FIXME_DREQ_RESULTS

@@ -126,11 +126,11 @@ Tests listed in `dv/tests/known_fail.txt` run in CI without failing it.
 | Item | Reason |
 |---|---|
 | `top-acq_p150_2step` fails (long list) | The FLL hands over at \|d\| < 2^-N/8, 122 ppm at N = 10, and the phase loop cannot pull in the rest. Offsets within the 20 ppm requirement lock. |
-| Acquisition at N = 16 from 20 ppm | Before this release the FLL held while the reference was outside the DDMTD range, so a P1_N16_D8 run from +20 ppm and one from -20 ppm stayed in FLL for 2.5 ms of simulated time and were stopped. The detector now reports the side and a count value outside the range, and the FLL needs only a running link. A run with both changes on an earlier build locked its frequency 13.7 ms after the start from +20 ppm and held it for 20 ms, but its testbench failed to acquire the time, so no PPS or timestamp figure exists. Neither the released build nor -20 ppm has been run at N = 16. |
+| Alignment time at N = 16 | Alignment moves at most `ALIGN_MAX` per epoch (5 ps at the testbench's setting, 2 x that over alpha must stay below `UNLOCK_PH_THR`), so a residue near half a cycle needs 256 epochs, 43 ms at N = 16. From +20 ppm the servo locked 14.6 ms (two-step) and 14.9 ms (one-step) after the enable, but the 60 ms runs ended before the alignment. The lines now run 90 ms; see the results for which of these reruns ended. |
 | Ports in the no-beat band | A port whose frequency is within about 2^-N/4 of the helper clock (d near -2^-N) has no beat, so its records are flagged coarse. |
-| Gray copy minimum delay | The SDC bound on the Gray counter copies fails by 30 ps at the fast corner before clock tree synthesis. It needs hold repair in layout, which has not been run. |
+| Gray copy minimum delay | The SDC bound on the Gray counter copies fails by 29.8 ps at the fast corner before clock tree synthesis (`make synth`). It needs hold repair in layout, which has not been run. |
 | Reconfiguration tests at the top level | The `top-reconfig_*` tests keep `FFW_DMAX` at 7.6 ppm per epoch, far above the largest change they see (0.57 ppm), so their per-epoch FFW limit check can hardly fail. The exact match of every phase-locked FFW with the reference model is the binding check. `top-reconfig_tx_lat` changes the plant's TX PHY before the commit, and lock is lost while the time loop takes that up, so lock is watched only from the commit on. |
 | Switchover range | An offset difference beyond about 2.1 s between the two references saturates the pending step of a switchover. Firmware steps the TOD for such differences. |
-| Not run | `make pnr`, coverage and formal targets. The N = 14 and N = 16 lines of `make long`. `make synth` on this release. |
+| Not run | `make pnr`, coverage and formal targets. `top-lock_p20_2step_p8_n16_d64`, `top-linerate_p1_n16_d8` and `top-linerate_p8_n16_d64` at their 90 ms length (an 8-port N = 16 run simulates about 8 us per second). `top-acq_p150_2step` (a known failure) was not rerun on this release. |
 | Macro read data | `mto_sync_fifo` relies on the fakeregfile read data holding while the read enable is low. The Liberty file does not say so. |
-| Size | The last synthesis, of the previous release, gave 387,441 cells for the default build, far above the 40,000-cell guidance for one layout run. |
+| Size | The synthesis of this release gave 449,772 cells for the default build, far above the 40,000-cell guidance for one layout run. |
