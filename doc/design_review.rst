@@ -351,9 +351,15 @@ already name.
        count, gives count values outside the range, and the FLL needs only a
        running link instead of ``in_range``.
      - ``unit-ddmtd`` (detector sweep and tracker capture range at N =
-       16). At the top level a run from +20 ppm locked its frequency in
-       13.7 ms on an earlier build, but no run has reached the PPS and
-       timestamp figures. Open, in the known issues.
+       16), and in ``make long`` at N = 16 from -20 ppm with a one-step and
+       a two-step master (aligned 23.3 and 15.8 ms after the enable, PPS
+       -3.8 and -4.6 ps, timestamps peak 5.7 and 27.8 ps) and at N = 14 with
+       four ports from +20 and -20 ppm (aligned 9.1 and 5.8 ms, PPS -9.6
+       and -0.7 ps, timestamps peak 11.0 ps). From +20 ppm at N = 16 the
+       servo locks 14.6 ms (two-step) and 14.9 ms (one-step) after the
+       enable, but the 60 ms runs ended before the alignment of a residue
+       near half a cycle, which takes 256 epochs (43 ms) at 5 ps per
+       epoch. Listed in the known issues.
    * - C5
      - No timestamp accuracy figure existed at N = 14, the default build.
      - major

@@ -98,7 +98,8 @@ before the counter banks of `mto_regs_cnt` were merged into one loop.
 | RX and TX timestamps against the true SFD instant | 50 ps for 99.9 %, never 200 ps | none beyond 50 ps, peak 8.3 ps, 2.2 ps and 1.8 ps rms | `top-lock_p20_2step` |
 | Lock from +20 and -20 ppm at N = 14, four ports (L) | as above | aligned 9.10 and 5.75 ms, PPS -9.6 and -0.7 ps, periodic peak 12.6 and 15.2 ps, timestamps peak 11.0 ps | `top-lock_p20_2step_p4_n14_d16`, `top-lock_m20_2step_p4_n14_d16` |
 | Lock from -20 ppm at N = 16, one-step and two-step master (L) | as above | aligned 23.3 and 15.8 ms, PPS -3.8 and -4.6 ps, periodic peak 6.6 and 32.2 ps, timestamps peak 5.7 and 27.8 ps | `top-lock_m20_1step_p1_n16_d8`, `top-lock_m20_2step_p1_n16_d8` |
-N16_P20_ROWS| Lock at P = 1, D = 8 and at P = 8, D = 64, N = 10 (L) | as above | both aligned 288.6 us, timestamps peak 8.3 ps | `top-lock_p20_2step_p1_n10_d8`, `top-lock_p20_2step_p8_n10_d64` |
+| Lock from +20 ppm at N = 16, two-step and one-step master (L) | as above | locked 14.6 and 14.9 ms after enable; not aligned when the 60 ms runs ended (see the known issues) | `top-lock_p20_2step_p1_n16_d8`, `top-lock_p20_1step_p1_n16_d8` |
+| Lock at P = 1, D = 8 and at P = 8, D = 64, N = 10 (L) | as above | both aligned 288.6 us, timestamps peak 8.3 ps | `top-lock_p20_2step_p1_n10_d8`, `top-lock_p20_2step_p8_n10_d64` |
 | RX timestamps with the RX edge held on and swept across a core edge, N = 14 (L) | 50 ps / 200 ps | 8,849 on the reference clock (6.1 ps rms, peak 13.5 ps), 3,744 on port 1's own clock (7.7 ps rms, peak 14.1 ps), 70 TX (peak 11.7 ps) | `top-merge_edge_n14` |
 | One-step editor latency, edited or not | identical | 13 cycles for every start and terminate word, 20,989 words | `unit-txts` |
 | Edited frames decoded by tshark against the model | all fields | 2,547 frames, 0 mismatches | `pcap-check` |
@@ -113,7 +114,7 @@ N16_P20_ROWS| Lock at P = 1, D = 8 and at P = 8, D = 64, N = 10 (L) | as above |
 | Cells, default build (4 ports, N = 14, depth 16) (S) | | 449,772 cells, 66,258 um2 | `make synth` |
 | Worst setup slack at the slow corner: clk / hclk / rx_clk (S) | >= 0 | +212.6 ps / +63.6 ps / +50.8 ps | `make synth` |
 | Mutants: killed / proved equivalent / waived, of the 30 live rows | | 24 / 5 / 1, with 4 rows gone | `make mutants` |
-| CI wall time | 45 min | CI_TIME | `.ci/run` |
+| CI wall time | 45 min | 45.3 min for a run that had four long simulations beside it on the same 8 cores; not measured on an idle machine | `.ci/run` |
 
 Synthesis is before placement (ideal clocks, no wire load). Layout has not
 been run. At this size the block is to be placed and routed unit by unit with
