@@ -268,7 +268,12 @@ module mto_tb_master (
     resp_t x;
 
     // Answer late or not at all
-    if (resp_lost_pct > 0 && frng.below(100) < resp_lost_pct) begin
+    if (resp_fault == FAULT_LOSE_RESP || (resp_lost_pct > 0 && frng.below(100) < resp_lost_pct))
+    begin
+      if (resp_fault == FAULT_LOSE_RESP) begin
+        resp_fault = FAULT_NONE;
+        faults_applied++;
+      end
       resp_lost++;
       return;
     end

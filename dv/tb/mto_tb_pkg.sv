@@ -341,7 +341,8 @@ package mto_tb_pkg;
     FAULT_DUP_FUP,
     FAULT_DELAY_SYNC,
     FAULT_DUP_RESP,
-    FAULT_OTHER_REQ
+    FAULT_OTHER_REQ,
+    FAULT_LOSE_RESP
   } fault_e;
 
   // One PTP message at the slave's MDI, timed in master time at its timestamp point

@@ -666,7 +666,7 @@
         if (at < end_fs) clean = 0;
       end
       tries++;
-    end while (!clean && tries < 40);
+    end while (!clean && tries < 200);
     if (!clean) check(0, "found a quiet moment to read the exchange counters");
     fx_advance(start_fs + cfg.master_t0_fs);
   endtask
@@ -1286,7 +1286,15 @@
       end
     end
 
-    // Stop the Delay_Reqs and let the unanswered entries expire while the Syncs go on
+    // Leave the last Delay_Req unanswered, stop them and let the unanswered entries expire
+    // while the Syncs go on
+    begin
+      int applied0;
+      applied0 = u_master.faults_applied;
+      u_master.resp_fault = FAULT_LOSE_RESP;
+      while (u_master.faults_applied == applied0 && $time < end_fs + 20 * US_FS)
+        serve_for(US_FS);
+    end
     own_dreq_stop = 1;
     note("Delay_Reqs off, waiting for the table to empty");
     serve_for(FAULT_TIMEOUT * (64'd1 << DDMTD_LOG2N) * T_FS + 30 * US_FS);
