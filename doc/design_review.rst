@@ -321,10 +321,10 @@ already name.
        at one RX and one TX record per cycle.
      - ``unit-exch`` and ``unit-exchm`` (out of order, late, duplicated,
        lost, evicted, expired), and ``top-dreq_rate_2step``, a lock test with
-       Delay_Reqs at twice the round-trip rate, 30 % of the answers 4 to
-       16 us late and 8 % lost. It sent 127 Delay_Reqs, saw 3 evictions and
-       4 expiries as the model expected, and held lock and alignment to the
-       end of the traffic.
+       Delay_Reqs at more than twice the round-trip rate, 30 % of the
+       answers 4 to 16 us late and 8 % lost. It sent 135 Delay_Reqs, saw 11
+       evictions and 1 expiry as the model expected, and held lock and
+       alignment to the end of the traffic.
    * - C2
      - A third SOF while two TX frames were open reused a slot, so a record
        could carry another frame's timestamp. On the RX side a third open
@@ -365,7 +365,10 @@ already name.
      - major
      - A CI test at N = 14 starts with the loops preset and holds and
        sweeps the RX phase across a core edge.
-     - ``top-merge_preset_n14`` in CI. ``top-merge_edge_n14`` in ``make
+     - ``top-merge_preset_n14`` in CI (2,631 RX timestamps on the
+       reference clock, 1,668 of them with the RX edge within 10 ps of a
+       core edge, 2.1 ps rms and peak 3.5 ps; 1,130 on port 1's own clock,
+       peak 5.7 ps; 21 TX, peak 3.4 ps). ``top-merge_edge_n14`` in ``make
        long`` acquires from +20 ppm and aligns 7.76 ms after the servo
        enable, then scores 8,849 RX timestamps on the reference clock
        (6.1 ps rms, peak 13.5 ps), 3,744 on port 1's own clock (7.7 ps rms,

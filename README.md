@@ -101,6 +101,7 @@ before the counter banks of `mto_regs_cnt` were merged into one loop.
 | Lock from +20 ppm at N = 16, two-step and one-step master (L) | as above | locked 14.6 and 14.9 ms after enable; not aligned when the 60 ms runs ended (see the known issues) | `top-lock_p20_2step_p1_n16_d8`, `top-lock_p20_1step_p1_n16_d8` |
 | Lock at P = 1, D = 8 and at P = 8, D = 64, N = 10 (L) | as above | both aligned 288.6 us, timestamps peak 8.3 ps | `top-lock_p20_2step_p1_n10_d8`, `top-lock_p20_2step_p8_n10_d64` |
 | RX timestamps with the RX edge held on and swept across a core edge, N = 14 (L) | 50 ps / 200 ps | 8,849 on the reference clock (6.1 ps rms, peak 13.5 ps), 3,744 on port 1's own clock (7.7 ps rms, peak 14.1 ps), 70 TX (peak 11.7 ps) | `top-merge_edge_n14` |
+| RX timestamps with the RX edge held within 10 ps of a core edge and swept, N = 14, loops preset | 50 ps / 200 ps | 2,631 on the reference clock (2.1 ps rms, peak 3.5 ps, 1,668 within 10 ps of a core edge), 1,130 on port 1's own clock (peak 5.7 ps) | `top-merge_preset_n14` |
 | One-step editor latency, edited or not | identical | 13 cycles for every start and terminate word, 20,989 words | `unit-txts` |
 | Edited frames decoded by tshark against the model | all fields | 2,547 frames, 0 mismatches | `pcap-check` |
 | Records of a random malformed TX stream (runts, lost terminates, back-to-back SOFs, error characters) | each record its own frame's TOD | 4,000 frames, every record correct, counters balanced | `unit-txts` |
@@ -108,7 +109,7 @@ before the counter banks of `mto_regs_cnt` were merged into one loop.
 | Reconfiguration while locked: gain, asymmetry, RX and TX latency, switchover, refused commit, commit at a reference loss, rollover during a slew | no TOD step, at most `SLEW_MAX` per epoch, FFW within `FFW_DMAX` | largest TOD move 8.01 ns per epoch against a 16.01 ns bound, every phase-locked FFW equal to the model, TOD within 5 ps of the plant after settling | `top-reconfig_*` |
 | Loss of the reference per cause (link, stopped RX clock, frequency out of range, missing phase samples, exchange timeout) | holdover at the rule's epoch, FFW held, clean return | every holdover at the epoch of the rule, held FFW equal to the average, trim frozen, relock and realign within 100 us | `top-loss_*` |
 | Exchange faults from the master (ten kinds) | counted, interrupt raised, lock held | every count and interrupt as the model expects, TOD peak 6.0 ps, FFW steps at most 0.34 of the limit | `top-exch_faults_2step` |
-| Delay_Reqs at twice the round-trip rate, answers late and lost | lock held, table counts as the model | 127 Delay_Reqs, 3 evictions and 4 expiries as expected, lock and alignment held | `top-dreq_rate_2step` |
+| Delay_Reqs at more than twice the round-trip rate, answers late and lost | lock held, table counts as the model | 135 Delay_Reqs, 11 evictions and 1 expiry as expected, lock and alignment held | `top-dreq_rate_2step` |
 | Pending step exports and drain, exact against a model | exact | 719,967 checks, 0 failed | `unit-tod` |
 | Delay_Req table, offset age and candidate channel against the reference model | bit-exact | 13,422 directed checks; 335 checks on 24 random streams of 100,000 cycles | `unit-exch`, `unit-exchm` |
 | Cells, default build (4 ports, N = 14, depth 16) (S) | | 449,772 cells, 66,258 um2 | `make synth` |
