@@ -1340,7 +1340,7 @@ the Syncs go on, with the interrupt bits judged as in
 the fault tests. The run must evict and expire at least one entry.
 
 The last Delay_Req before the stop goes unanswered, so that at least one
-entry expires rather than being evicted. In the CI run the MAC sent 135
+entry expires rather than being evicted. In its run on this release the MAC sent 135
 Delay_Reqs, 4.63 us apart on average, of which 38 were answered late and 7
 never. The exchange evicted 11 entries and expired 1, and its counters
 matched the expectation at every reading. The block locked 233 us and
