@@ -355,11 +355,12 @@ already name.
        a two-step master (aligned 23.3 and 15.8 ms after the enable, PPS
        -3.8 and -4.6 ps, timestamps peak 5.7 and 27.8 ps) and at N = 14 with
        four ports from +20 and -20 ppm (aligned 9.1 and 5.8 ms, PPS -9.6
-       and -0.7 ps, timestamps peak 11.0 ps). From +20 ppm at N = 16 the
-       servo locks 14.6 ms (two-step) and 14.9 ms (one-step) after the
-       enable, but the 60 ms runs ended before the alignment of a residue
-       near half a cycle, which takes 256 epochs (43 ms) at 5 ps per
-       epoch. Listed in the known issues.
+       and -0.7 ps, timestamps peak 11.0 ps). From +20 ppm at N = 16 with
+       a two-step master the servo locked 14.6 ms and aligned 64.8 ms
+       after the enable (PPS 9.4 ps, timestamps peak 7.3 ps). Alignment of
+       a residue near half a cycle takes 256 epochs (43 ms) at 5 ps per
+       epoch. The one-step run from +20 ppm locked in 14.9 ms but has not
+       been run to its alignment, which is in the known issues.
    * - C5
      - No timestamp accuracy figure existed at N = 14, the default build.
      - major

@@ -254,12 +254,13 @@ Test                            Lock   Aligned  Periodic      RX           TX   
 ``lock_m20_2step_p4_n14_d16``   2.56   5.75     -2.8, -15.2   1.3, 11.0    1.6, 9.8     -0.7
 ``lock_m20_1step_p1_n16_d8``    19.46  23.32    -2.4, -6.6    1.9, 5.7     2.3, 4.9     -3.8
 ``lock_m20_2step_p1_n16_d8``    9.06   15.77    -15.0, -32.2  11.1, 26.1   11.7, 27.8   -4.6
+``lock_p20_2step_p1_n16_d8``    14.60  64.76    3.6, 9.4     -1.2, 7.3    -1.8, -4.7   9.4
 ==============================  =====  =======  ============  ===========  ===========  =====
 
-From +20 ppm at N = 16 the servo locked 14.6 ms (two-step) and 14.9 ms
-(one-step) after the enable, with a residue of about 1.2 ns that alignment
-removes at 5 ps per epoch. The 60 ms runs ended before the alignment, so
-these lines now run 90 ms.
+From +20 ppm at N = 16 the servo locked with a residue of about 1.2 ns, which
+alignment removes at 5 ps per epoch, so these lines run 90 ms. The one-step
+run from +20 ppm locked 14.9 ms after the enable, and no run of it has yet
+reached the alignment.
 
 In ``lock_m20_2step_p1_n16_d8`` the timestamps were 11 ps late on average
 against the master's time, but within 10 ps of the slave's own TOD. The error

@@ -98,7 +98,7 @@ before the counter banks of `mto_regs_cnt` were merged into one loop.
 | RX and TX timestamps against the true SFD instant | 50 ps for 99.9 %, never 200 ps | none beyond 50 ps, peak 8.3 ps, 2.2 ps and 1.8 ps rms | `top-lock_p20_2step` |
 | Lock from +20 and -20 ppm at N = 14, four ports (L) | as above | aligned 9.10 and 5.75 ms, PPS -9.6 and -0.7 ps, periodic peak 12.6 and 15.2 ps, timestamps peak 11.0 ps | `top-lock_p20_2step_p4_n14_d16`, `top-lock_m20_2step_p4_n14_d16` |
 | Lock from -20 ppm at N = 16, one-step and two-step master (L) | as above | aligned 23.3 and 15.8 ms, PPS -3.8 and -4.6 ps, periodic peak 6.6 and 32.2 ps, timestamps peak 5.7 and 27.8 ps | `top-lock_m20_1step_p1_n16_d8`, `top-lock_m20_2step_p1_n16_d8` |
-| Lock from +20 ppm at N = 16, two-step and one-step master (L) | as above | locked 14.6 and 14.9 ms after enable; not aligned when the 60 ms runs ended (see the known issues) | `top-lock_p20_2step_p1_n16_d8`, `top-lock_p20_1step_p1_n16_d8` |
+| Lock from +20 ppm at N = 16, two-step master (L) | as above | locked 14.6 ms and aligned 64.8 ms after enable, PPS 9.4 ps, periodic output 3.6 ps mean and 9.4 ps peak, timestamps peak 7.3 ps | `top-lock_p20_2step_p1_n16_d8` |
 | Lock at P = 1, D = 8 and at P = 8, D = 64, N = 10 (L) | as above | both aligned 288.6 us, timestamps peak 8.3 ps | `top-lock_p20_2step_p1_n10_d8`, `top-lock_p20_2step_p8_n10_d64` |
 | RX timestamps with the RX edge held on and swept across a core edge, N = 14 (L) | 50 ps / 200 ps | 8,849 on the reference clock (6.1 ps rms, peak 13.5 ps), 3,744 on port 1's own clock (7.7 ps rms, peak 14.1 ps), 70 TX (peak 11.7 ps) | `top-merge_edge_n14` |
 | RX timestamps with the RX edge held within 10 ps of a core edge and swept, N = 14, loops preset | 50 ps / 200 ps | 2,631 on the reference clock (2.1 ps rms, peak 3.5 ps, 1,668 within 10 ps of a core edge), 1,130 on port 1's own clock (peak 5.7 ps) | `top-merge_preset_n14` |
@@ -128,11 +128,11 @@ Tests listed in `dv/tests/known_fail.txt` run in CI without failing it.
 | Item | Reason |
 |---|---|
 | `top-acq_p150_2step` fails (long list) | The FLL hands over at \|d\| < 2^-N/8, 122 ppm at N = 10, and the phase loop cannot pull in the rest. Offsets within the 20 ppm requirement lock. |
-| Alignment time at N = 16 | Alignment moves at most `ALIGN_MAX` per epoch (5 ps at the testbench's setting, 2 x that over alpha must stay below `UNLOCK_PH_THR`), so a residue near half a cycle needs 256 epochs, 43 ms at N = 16. From +20 ppm the servo locked 14.6 ms (two-step) and 14.9 ms (one-step) after the enable, but the 60 ms runs ended before the alignment. The lines now run 90 ms; see the results for which of these reruns ended. |
+| Alignment time at N = 16 | Alignment moves the setpoint by at most `ALIGN_MAX` per epoch, and the unlock rule of the user guide keeps that at 5 ps with the testbench's gains, so a residue near half a cycle takes 256 epochs, 43 ms at N = 16. From +20 ppm the two-step run aligned 64.8 ms after the enable. The one-step run from +20 ppm locked in 14.9 ms, but no run of it has reached the alignment (the 60 ms run ended first, and its 90 ms rerun did not fit in the time available). |
 | Ports in the no-beat band | A port whose frequency is within about 2^-N/4 of the helper clock (d near -2^-N) has no beat, so its records are flagged coarse. |
 | Gray copy minimum delay | The SDC bound on the Gray counter copies fails by 29.8 ps at the fast corner before clock tree synthesis (`make synth`). It needs hold repair in layout, which has not been run. |
 | Reconfiguration tests at the top level | The `top-reconfig_*` tests keep `FFW_DMAX` at 7.6 ppm per epoch, far above the largest change they see (0.57 ppm), so their per-epoch FFW limit check can hardly fail. The exact match of every phase-locked FFW with the reference model is the binding check. `top-reconfig_tx_lat` changes the plant's TX PHY before the commit, and lock is lost while the time loop takes that up, so lock is watched only from the commit on. |
 | Switchover range | An offset difference beyond about 2.1 s between the two references saturates the pending step of a switchover. Firmware steps the TOD for such differences. |
-| Not run | `make pnr`, coverage and formal targets. `top-lock_p20_2step_p8_n16_d64`, `top-linerate_p1_n16_d8` and `top-linerate_p8_n16_d64` at their 90 ms length (an 8-port N = 16 run simulates about 8 us per second). `top-acq_p150_2step` (a known failure) was not rerun on this release. |
+| Not run | `make pnr`, coverage and formal targets. `top-lock_p20_1step_p1_n16_d8` and `top-lock_p20_2step_p8_n16_d64`, `top-linerate_p1_n16_d8` and `top-linerate_p8_n16_d64` at their 90 ms length (an 8-port N = 16 run simulates about 8 us per second). `top-acq_p150_2step` (a known failure) was not rerun on this release. |
 | Macro read data | `mto_sync_fifo` relies on the fakeregfile read data holding while the read enable is low. The Liberty file does not say so. |
 | Size | The synthesis of this release gave 449,772 cells for the default build, far above the 40,000-cell guidance for one layout run. |
