@@ -45,7 +45,9 @@ First review
        the tracker's rate.
      - ``unit-ddmtd`` (detector across the range and just outside it),
        closed-loop acquisition at N = 10 in CI and at N = 14 and 16 in
-       ``make long``. Acquisition from 20 ppm at N = 16 is open.
+       ``make long``: at N = 16 from -20 ppm (one-step and two-step) and
+       from +20 ppm (two-step) every target is met. The +20 ppm one-step
+       run has locked but has not been run to its alignment.
    * - R3
      - The outlier gates were never rebased. After reset every real delay was
        rejected, and a 20 ns latency change shifted every sample past the
