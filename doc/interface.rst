@@ -1,8 +1,8 @@
 Marettimo-PTP interface
 =======================
 
-This document gives what is seen at the ports and registers of ``mto_top``.
-Internal structure and arithmetic are in ``spec.rst``.
+The block is instantiated as ``mto_top``. Its internal structure and
+arithmetic are in ``spec.rst``.
 
 Parameters
 ----------
@@ -64,8 +64,8 @@ Port                  Dir  Width   Clock      Meaning
 
 ``m_tod_*`` during cycle c holds TOD(c), the time of rising edge c.
 
-The FFW is a fractional frequency word: the PLL sets the core frequency to
-nominal x (1 + FFW x 2^-48). ``m_ffw_data`` is stable while ``m_ffw_valid``
+The FFW is a fractional frequency word, and the PLL sets the core frequency
+to nominal x (1 + FFW x 2^-48). ``m_ffw_data`` is stable while ``m_ffw_valid``
 is high and ``m_ffw_ready`` is low.
 
 The MII carries one word every cycle with no valid or backpressure, in XGMII
@@ -75,61 +75,123 @@ defined in ``spec.rst`` (Conventions).
 APB4
 ----
 
-The completer has no wait states: ``s_apb_pready`` is high in every access
+The completer has no wait states. ``s_apb_pready`` is high in every access
 phase except while ``rst`` is high, when it is low. ``s_apb_pslverr`` is
 raised in the access phase for an address outside the map, a write to a
-read-only register, and a write to the shadow bank while a commit is pending.
-Such a write changes nothing. Addresses with ``s_apb_paddr[1:0]`` not zero,
-and the rows of ports at or above ``NUM_PORTS``, are outside the map. A read
-outside the map returns zero. Writes honour ``s_apb_pstrb`` byte by byte.
-Reads of write-only registers return zero. A read of a record word with an
-empty FIFO returns zero.
+read-only register, and a write to the shadow bank or a commit request while a
+commit is pending. Such a write changes nothing. Addresses with
+``s_apb_paddr[1:0]`` not zero, the gaps between registers and the rows of
+ports at or above ``NUM_PORTS`` are outside the map. A read outside the map
+returns zero. Writes honour ``s_apb_pstrb`` byte by byte. Reads of write-only
+registers return zero. A read of a record word with an empty FIFO returns
+zero. A read returns the state of its setup cycle, so a change made by the
+hardware in the access cycle is seen by the next read.
 
 Commit
 ------
 
 Firmware writes the shadow bank (access SH in the register table), then writes
 ``COMMIT.commit`` = 1. In that cycle every shadow field is checked against its
-range. If any is out of range, the request is refused: ``COMMIT_STS.refused``
+range. If any is out of range, the request is refused. ``COMMIT_STS.refused``
 is set, ``COMMIT_STS.field`` holds the word offset of the lowest-addressed
 failing register, and nothing else changes. Otherwise ``COMMIT_STS.pending``
 is set and the shadow bank is frozen. At the next epoch boundary the whole
 shadow bank is copied into the active bank in one cycle, ``GEN`` increments,
 ``pending`` clears and ``applied`` sets. With ``COMMIT.step`` = 1 the staged
-step is applied to the TOD in that same cycle.
+step is applied at the same epoch, in the first TOD value of the new
+generation. A change of ``RX_LAT``, ``TX_LAT`` or ``ASYM`` of the reference
+port, and a qualified switchover, add a pending step that the TOD drains at up
+to half of ``SLEW_MAX`` per epoch, and ``PSTEP_HI`` and ``PSTEP_LO`` show what
+is left.
 
 Outcomes where requests meet:
 
-==============================================  ==========================
-Case                                            Outcome
-==============================================  ==========================
-Shadow write while pending                      Refused with PSLVERR,
-                                                shadow unchanged
-Commit request while pending                    PSLVERR, ignored
-Commit request in an epoch cycle                Applied at the next epoch,
-                                                not this one
-Record word 3 read and a push in one cycle      Both happen, level unchanged
-Push into a full record FIFO                    Record dropped and counted,
-                                                even if a pop happens in the
-                                                same cycle
-TOD capture in a step cycle                     Captures the TOD of the
-                                                current cycle (pre-step)
-Commit applied at an epoch of reference loss    The commit is applied
-                                                first, and the update of
-                                                that epoch judges the
-                                                reference and updates the
-                                                loops with the new bank.
-                                                Holdover starts in cycle
-                                                E + 64 under the new
-                                                limits
-Counter increment at saturation                 Stays at 0xFFFFFFFF
-==============================================  ==========================
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Case
+     - Outcome
+   * - Shadow write while pending
+     - Refused with PSLVERR, shadow unchanged
+   * - Commit request while pending
+     - PSLVERR, ignored
+   * - Shadow write or commit request with its access phase in the epoch
+       cycle that applies a commit
+     - Refused with PSLVERR. ``pending`` clears in the next cycle
+   * - Commit request in an epoch cycle
+     - Applied at the next epoch, not this one
+   * - ``SNAP`` capture while a commit is pending
+     - Accepted, the TOD is captured at once
+   * - TOD capture in a step cycle
+     - Captures the TOD of the current cycle (pre-step)
+   * - Step commit while a pending step drains
+     - The remaining loop slew is cleared, and the pending step stays and
+       drains on
+   * - Re-trim or switchover commit while a pending step drains
+     - The new amount is added to what is left, saturating at 64 bits
+   * - TOD step and a PPS or periodic due time in one cycle
+     - No pulse. PPS waits for the next whole second of the stepped TOD,
+       and the periodic output skips the due times the step passed
+   * - ``PER_START`` or ``PER_PERIOD`` committed while ``PER_CTRL.enable``
+       stays set
+     - Not defined. Change them only while the periodic output is disabled
+   * - New FFW while an earlier word waits for ``m_ffw_ready``
+     - The waiting word holds, and ``IRQ_STATUS.ffw_wait`` is set at each
+       epoch at which it still waits. The newest word is offered in the
+       cycle after the transfer when it differs from the word taken
+   * - Commit applied at an epoch of reference loss
+     - The commit is applied first, and the update of that epoch judges the
+       reference and updates the loops with the new bank. Holdover starts
+       in cycle E + 64 under the new limits
+   * - ``EXCH_TIMEOUT`` committed at or below the number of epochs since
+       the last offset
+     - ``CAND_STS.valid`` clears one cycle after the new bank is active,
+       and in phase lock with ``time_en`` set the servo judges the
+       reference lost at the commit epoch
+   * - Switchover commit at the epoch at which the candidate offset ages
+       out
+     - Qualified, because the flags of the commit epoch leave out the
+       ageing at that epoch
+   * - Commit without a step and without a change of ``REF_PORT``,
+       ``DOMAIN``, ``MASTER_*`` or ``OWN_ID_*``, while a Sync waits for its
+       Follow_Up or a Delay_Req for its Delay_Resp
+     - The Follow_Up or Delay_Resp releases it without a pair and is not
+       counted as stale
+   * - Delay_Resp and a fifth Delay_Req in one cycle
+     - The Delay_Resp frees its entry first and the Delay_Req takes it, so
+       nothing is evicted
+   * - Delay_Resp with the epoch pulse at which its entry would expire
+     - Matched, not expired
+   * - Delay_Req with the sequenceId of a waiting entry
+     - Overwrites that entry, no eviction
+   * - RX and TX records both FILTERED in one cycle, or several expiries at
+       one epoch
+     - Each is counted, one per cycle
+   * - Record word 3 read and a push in one cycle
+     - Both happen when the FIFO is not full, level unchanged
+   * - Push into a full record FIFO
+     - Record dropped and counted, even if a pop happens in the same cycle
+   * - Word 3 read of a FIFO that was empty in the setup cycle, with a push
+       in the access cycle
+     - Returns zero and pops nothing, so the record stays
+   * - ``TX_CTRL`` committed while a frame is in the TX path
+     - The frame is edited and recorded as the value at its SOF says
+   * - ``rx_rst[p]`` during a frame
+     - The frame gives no record and is not counted. Records already in the
+       RX record FIFO stay
+   * - ``rst`` while frames pass
+     - ``m_tx_*`` drive Idle from the first edge of the reset, so a frame
+       in the TX path is cut. Every register, counter and record FIFO
+       returns to its reset value
+   * - Counter increment at saturation
+     - Stays at 0xFFFFFFFF
 
 Records
 -------
 
 Each port has an RX and a TX record FIFO of ``TS_FIFO_DEPTH`` entries. A
-record is read as four words; reading word 3 pops it.
+record is read as four words, and the read of word 3 pops it.
 
 ====  ========  ===============================================
 Word  Bits      Field
@@ -168,7 +230,7 @@ Counters
 --------
 
 Every counter is 32 bits, saturating, read-only, and cleared only by the core
-reset. For every port and direction: seen = read + waiting + dropped.
+reset. For every port and direction, seen = read + waiting + dropped.
 
 Per-port counters ``CNT[p][k]``:
 
@@ -224,7 +286,7 @@ Interrupts
 
 ``irq`` is high while any bit of ``IRQ_STATUS`` or ``IRQ_FIFO_STATUS`` is set
 together with the same bit of ``IRQ_ENABLE`` or ``IRQ_FIFO_ENABLE``. Each
-status bit is sticky: its source sets it, and it stays set until you write 1
+status bit is sticky. Its source sets it, and it stays set until you write 1
 to it. Writing 0 leaves a bit unchanged, and byte lanes follow
 ``s_apb_pstrb``. ``IRQ_RAW`` and ``IRQ_FIFO_RAW`` read the set conditions as
 they are in the setup cycle of the read. Reset clears every status and enable
@@ -288,8 +350,8 @@ Write of 1 to a status bit in cycle a            Bit clear from cycle a + 1,
 Write to an enable register in cycle a           New enables from cycle
                                                  a + 1, ``irq`` follows in
                                                  a + 2
-Set condition and a write of 1 to the same bit   The set wins and the bit
-in one cycle                                     stays set, so no event is
+Set and a write of 1 to one bit in one cycle     The set wins and the bit
+                                                 stays set, so no event is
                                                  lost
 ===============================================  ============================
 
@@ -298,7 +360,7 @@ Registers
 
 The register table is ``registers.csv`` in this folder, one row per field,
 with offset, access, bits, reset value and legal range. An empty range means
-every value is legal. Access SH is a shadow-bank field: reads return the
+every value is legal. Access SH is a shadow-bank field. Reads return the
 shadow value, and the active value takes effect at the commit. Access RW is
 an ordinary read-write field, and W1C a sticky status field that you clear by
 writing 1. The C header ``sw/mto_regs.h`` is generated from the same table.
