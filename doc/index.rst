@@ -17,5 +17,5 @@ Contents
 * `Design specification <spec.rst>`_: units, arithmetic and timing
 * `Verification <verification.rst>`_: testbenches, tests and results
 * `Implementation <implementation.rst>`_: synthesis, constraints and timing
-* `Design review <design_review.rst>`_: faults found in review and their
-  coverage
+* `Design review <design_review.rst>`_: faults found in the architecture,
+  their fixes and the tests that check them

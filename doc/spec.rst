@@ -11,8 +11,7 @@ steers the time of day (TOD). An alignment term moves the frequency loop's
 phase setpoint and the TOD together until core clock edges fall on the TOD's
 2.56 ns grid, so PPS and periodic pulses leave on a core edge with no error.
 
-The ports and registers are described in ``interface.rst``. This document
-gives the internal structure, the arithmetic and the interfaces between units.
+The ports and registers are described in ``interface.rst``.
 
 .. code-block:: text
 
@@ -168,7 +167,7 @@ reset handshake. ``s_clk``, ``s_rst``, ``s_valid``, ``s_ready``,
 ``m_data[WIDTH-1:0]``, ``s_flush``, ``m_flush``. The read side is
 first-word-fall-through. A reset on either side empties the FIFO on both
 sides. ``s_flush`` (write clock) and ``m_flush`` (read clock) are high from
-the reset until both sides have seen it; while a side's flush is high that
+the reset until both sides have seen it. While a side's flush is high that
 side accepts nothing (``s_ready`` low, ``m_valid`` low). A flush pulse from
 the other side's reset is visible as ``m_flush`` or ``s_flush``, so a unit
 can drop its own state that depends on the FIFO contents.
@@ -241,7 +240,7 @@ Signal          Dir  Width  Meaning
 ``s_data``      in   64     Octets in lane order
 ``m_valid``     out  1      Pulse two cycles after ``s_last``
 ``m_crc``       out  32     CRC-32 of the frame, first FCS octet in bits
-                            7:0; holds until the next ``m_valid``
+                            7:0, held until the next ``m_valid``
 ==============  ===  =====  ================================================
 
 A frame of one word has ``s_first`` and ``s_last`` together. A new frame can
@@ -290,8 +289,8 @@ A frame is PTP when its EtherType, after zero to two VLAN tags (0x8100 or
 0x88A8), is 0x88F7, or it is IPv4 (IHL 5 to 15, protocol 17, fragment offset
 zero and MF clear) or IPv6 (next header 17) with UDP destination port 319 or
 320, and versionPTP is 2. A PTP message shorter than its type needs (34-byte
-header plus 10-byte timestamp for Sync, Delay_Req, Follow_Up; plus the
-requestingPortIdentity for Delay_Resp) is malformed. The status codes are:
+header plus 10-byte timestamp for Sync, Delay_Req and Follow_Up, and the
+requestingPortIdentity on top for Delay_Resp) is malformed. The status codes are:
 
 ====  ============  ======================================================
 Code  Name          Condition (first that applies)
@@ -765,8 +764,8 @@ it up again (it is 16 until then). The window must be longer than the glitch
 zone, about 6 sigma x (2^N - 1) / (T x \|1 + d x 2^N\|) helper cycles for an
 RX jitter of sigma rms, and shorter than half the beat period, which is at
 least 2^(N-2) helper cycles in range. With 5 ps rms jitter, 64 suits N = 10
-and 1024 suits N = 14. The reset value of ``DGL_WIN`` is 1024, which suits
-N = 13 to 16, so you must program it for a smaller N.
+and 1024 suits N = 14. The reset value of ``DGL_WIN`` is 2^(N-6), which is 16
+at N = 10 and 256 at N = 14, and is the window the closed-loop tests use.
 
 The phase of a port is its tag minus the latest core-clock tag, modulo
 2^N - 1, in units of T / (2^N - 1). It is rescaled to a 32-bit cycle fraction
@@ -889,7 +888,7 @@ so the first window starts with those three cycles counted.
 
 The jitter of a sample grows as 1 / \|1 + d x 2^N\| towards the no-beat band,
 because the beat edge gets slower. With 5 ps rms jitter on the RX edges the
-unit testbench measures a tracked phase error of about 1.5 ps rms at N = 10
+unit testbench (``make unit-ddmtd``) measures a tracked phase error of about 1.5 ps rms at N = 10
 (1.7 ps at d = -0.67 x 2^-N) and 1 ps rms at N = 14 and 16, with 0.4 to 1.0
 ps rms from d = -11 to +15 ppm at N = 16. Merged timestamps are within about
 5 ps rms of the RX edge, most of which is the jitter of the edge itself. The
@@ -1315,7 +1314,7 @@ still show the last results.
 A generation change without a restart (``cfg_gen`` differs from its value in
 the previous cycle, and nothing above changed) keeps the channel running, so a
 gain, limit or latency commit does not interrupt the offsets. The held Sync
-and every Delay_Req entry belong to the old generation from then on: a
+and every Delay_Req entry belong to the old generation from then on. A
 Follow_Up or Delay_Resp that matches one of them releases it without a pair
 and without counting it as stale, and a held Sync of the old generation is
 discarded by the next Sync as usual. The latest ``ms`` is cleared. The last
@@ -1409,10 +1408,10 @@ Reference port              ``cfg_ref_port`` in cycle E, or in cycle E + 1
 ``in_range``
 ``tod_res`` (r)             In cycle E
 ``fdet``                    The last one with ``fdet_valid`` of the
-                            reference port in cycles E' + 1 to E; the epoch
+                            reference port in cycles E' + 1 to E. The epoch
                             has a new ``fdet`` if there is one
 ``ofs`` (o)                 The last one with ``ofs_valid`` in cycles E' + 1
-                            to E; the epoch has a new offset if there is one
+                            to E. The epoch has a new offset if there is one
 ``ph_sample``               Whether the reference port had a pulse in
                             cycles E' + 1 to E (the epoch has a phase
                             sample)
@@ -1726,7 +1725,7 @@ A gain change transfers the proportional difference into the frequency
 loop's integrator so the FFW holds at the commit epoch (see Gain changes). The
 time loop keeps its trim integrator and uses the new gains from the next
 offset. A change of the reference's PHY latency or delayAsymmetry, and a
-switchover to a qualified candidate, become a known pending step: the TOD is
+switchover to a qualified candidate, become a known pending step. The TOD is
 slewed by that amount at part of the slew limit while every timestamp carries
 the part still to come, and the exchange removes that stored part. The
 offsets seen by the time loop therefore stay continuous across the commit,
@@ -1881,7 +1880,7 @@ takes ``ph``, ``ph_ok``, ``link``, ``stopped``, ``in_range`` and the phase
 sample flag of port r. e equals the error against r_old, or ``e_p`` when the
 phase of r_old is not trusted, the alignment adds
 to the rebased ``sp``, and a holdover entry or a hold keeps the rebased
-``sp``. The switchover itself changes nothing else: the state stays PLL unless
+``sp``. The switchover itself changes nothing else. The state stays PLL unless
 the usual rules leave it, ``locked``, ``aligned`` and the gap counts are not
 cleared, and ``exch_reseed`` is not pulsed. ``sts_switchover`` pulses in
 cycle E + 64 and sets ``IRQ_STATUS.switchover``. The reference channel
@@ -2022,7 +2021,7 @@ e + 2      ``step_valid`` when ``COMMIT.step`` was set, and
 values at all times, so you only sample them with ``step_valid``.
 
 Both banks reset to the reset column of the table. ``DGL_WIN`` resets to
-2^(N-6) of the built N, which is the window the closed-loop tests program,
+2^(N-6) of the built N, which is the window the closed-loop tests use,
 so every build works from reset:
 
 =====  ====  ====  ====  ====  ====  ====  ====

@@ -188,10 +188,11 @@ its Follow_Up or Delay_Resp without a pair, so the exchange loses at most one
 Sync pair and one delay pair. The delay filter, the outlier gates and the
 offset prediction keep their state, and the delay filter is shifted by the
 change in mean path delay that new latencies cause. A change of
-``REF_PORT``, ``DOMAIN``, ``MASTER_*`` or ``OWN_ID_*``, and a commit with a step, restart the exchange
-instead: the delay filter is seeded again from the next delay sample, both
-gates take their next sample as a seed, and no offset is formed until a Sync
-and a complete Delay_Req and Delay_Resp exchange have been seen.
+``REF_PORT``, ``DOMAIN``, ``MASTER_*`` or ``OWN_ID_*``, and a commit with a
+step, restart the exchange instead. The delay filter is then seeded again from
+the next delay sample, both gates take their next sample as a seed, and no
+offset is formed until a Sync and a complete Delay_Req and Delay_Resp exchange
+have been seen.
 
 First lock
 ~~~~~~~~~~
@@ -345,7 +346,10 @@ Register              Value         Meaning
 from the filtered delay or the last offset by more than the gate (in
 2^-16 ns). ``RESEED_CNT`` consecutive rejections seed the gate again.
 ``EXCH_TIMEOUT`` sets the number of epochs without an offset after which the
-reference counts as lost. These were not enabled in the closed-loop tests.
+reference counts as lost. The lock tests leave all four at their reset
+values. The exchange fault and reference loss tests enable all four, and the
+Delay_Req rate test and ``reconfig_commit_loss`` set ``EXCH_TIMEOUT`` alone
+(see ``verification.rst``).
 
 Record FIFOs
 ~~~~~~~~~~~~
@@ -549,10 +553,8 @@ port is usually still usable, so the servo leaves holdover at the next epoch
 and enters it again after another ``EXCH_TIMEOUT`` epochs if the offsets do
 not resume.
 
-Holdover entry and exit were run for every cause in the servo unit
-testbench. The closed-loop tests cover the resets and a stopped RX clock but
-not each cause of loss, and the recovery after a stopped RX clock does not
-yet meet its targets (see ``verification.rst``).
+Holdover entry and exit were run for every cause in ``make unit-servo`` and
+at the top level in the ``top-loss_*`` tests (see ``verification.rst``).
 
 Committing ``CTRL.servo_en`` = 0 clears the loops and sets the FFW to zero at
 once, without the ``FFW_DMAX`` limit.

@@ -46,8 +46,8 @@ Firmware           Programs the block over APB4, commits, drains both record
 
 The Delay_Req interval of the lock tests is longer than the 11 us round trip
 through the fiber and the master, so at most one Delay_Req is outstanding. The
-exchange holds four, and the Delay_Req rate test sends them twice as often as
-the round trip.
+exchange holds four, and the Delay_Req rate test sends them more than twice as
+often as the round trip.
 
 The plant records, for every frame, the true instant of the timestamp point at
 the slave's MDI in master time. For RX this is the master's emission instant
@@ -82,8 +82,10 @@ Running
 ~~~~~~~
 
 You run a test with ``make top-<test>``. Each line of
-``dv/tests/ci_tests.txt`` gives the test name, the build (``P1_N10_D16`` is
-one port, N = 10 and 16-entry FIFOs) and the plusargs.
+``dv/tests/ci_tests.txt`` and ``dv/tests/long_tests.txt`` gives the test name,
+the build (``P1_N10_D16`` is one port, N = 10 and 16-entry FIFOs) and the
+plusargs. The four lock tests below are in the CI list, and
+``acq_p150_2step`` is in the long list.
 
 ==================  ========================================================
 Test                Plant
@@ -216,7 +218,8 @@ separate timestamping errors from time-loop errors.
 Results
 ~~~~~~~
 
-The figures below are from the ``P1_N10_D16`` build in the CI run. Each run
+The figures below are from the ``P1_N10_D16`` build, of the four lock tests
+in the CI run and of ``make top-acq_p150_2step``, which is not in CI. Each run
 simulates 3.58 ms (1.40 million core cycles) in about one to three minutes,
 and the build takes about two minutes on a quiet machine. Lock and aligned
 times count from the commit that enables the servo. Timestamp and output
@@ -254,7 +257,7 @@ Test                            Lock   Aligned  Periodic      RX           TX   
 ``lock_m20_2step_p4_n14_d16``   2.56   5.75     -2.8, -15.2   1.3, 11.0    1.6, 9.8     -0.7
 ``lock_m20_1step_p1_n16_d8``    19.46  23.32    -2.4, -6.6    1.9, 5.7     2.3, 4.9     -3.8
 ``lock_m20_2step_p1_n16_d8``    9.06   15.77    -15.0, -32.2  11.1, 26.1   11.7, 27.8   -4.6
-``lock_p20_2step_p1_n16_d8``    14.60  64.76    3.6, 9.4     -1.2, 7.3    -1.8, -4.7   9.4
+``lock_p20_2step_p1_n16_d8``    14.60  64.76    3.6, 9.4      -1.2, 7.3    -1.8, -4.7   9.4
 ==============================  =====  =======  ============  ===========  ===========  =====
 
 From +20 ppm at N = 16 the servo locked with a residue of about 1.2 ns, which
@@ -476,7 +479,7 @@ lane, as the master does on port 0.
 Record drain and burst length
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The firmware of these tests reads at the full APB rate: each transfer takes
+The firmware of these tests reads at the full APB rate. Each transfer takes
 two cycles and the next setup phase follows the access phase at once. It
 visits the 2P record FIFOs in turn, reads word 0 and, when the present bit is
 set, words 1 to 3, so it takes at most one record from each FIFO per round. A
@@ -1134,7 +1137,7 @@ Test                       Stimulus and expected result
 =========================  ==================================================
 
 For the commit that meets a reference loss the specification gives this
-order: the commit is applied in the epoch cycle, and the update of that epoch
+order. The commit is applied in the epoch cycle, and the update of that epoch
 judges the reference and updates the loops with the new bank. So the servo
 must read state 3 from cycle E + 64 of the commit epoch, and its holdover
 move must already obey the new ``FFW_DMAX`` of 1 LSB. Likewise the
@@ -1450,7 +1453,8 @@ You run every row with ``make mutants``, or chosen rows with
 4. It runs ``make <test>`` in the copy with the row's plusargs and records
    the result in the table.
 
-Four rows run at a time (``--jobs`` changes this). The run prints a line for
+As many rows run at a time as the machine has cores (``--jobs`` changes
+this, and ``.ci/run`` gives half of them). The run prints a line for
 every test and row, and it exits non-zero while any survivor has neither a
 proof nor a waiver.
 

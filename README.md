@@ -56,7 +56,7 @@ checkers are SystemVerilog.
 |---|---|
 | `rtl/` | RTL and `.f` file lists (`rtl/mto.f` is the whole design) |
 | `dv/` | unit testbenches (`dv/unit`), closed-loop testbench (`dv/tb`), reference model (`dv/model`), bound checkers (`dv/checkers`), macro models, test lists (`dv/tests`), mutant table |
-| `doc/` | specification, interface, verification, design review, implementation |
+| `doc/` | user guide, interface, register table, specification, verification, design review, implementation |
 | `syn/` | structural check, synthesis and timing scripts, SDC |
 | `sw/` | C register header, generated from `doc/registers.csv` |
 | `scripts/` | register generator, mutant draw and runner |
@@ -69,14 +69,14 @@ checkers are SystemVerilog.
 | `make test` | every unit testbench and the closed-loop CI tests (`dv/run_tests.sh`) |
 | `make elab` | Yosys reads the whole design and finds no latch, loop, undriven or multiply driven net |
 | `make unit-<name>` | one unit testbench, `dv/unit/tb_<name>.sv` |
-| `make top-<test>` | one closed-loop test from `dv/tests/ci_tests.txt` |
+| `make top-<test>` | one closed-loop test from `dv/tests/ci_tests.txt` or `dv/tests/long_tests.txt` |
 | `make regs` | regenerates the register files from `doc/registers.csv` |
 | `make pcap-check` | writes the one-step frames of `unit-txts` to a pcap file and compares tshark's decode with the model |
 | `make mutants` | runs the mutants of `dv/mutants/mutants.csv` (30 whose line is still in the RTL) on copies under `build/mutants` |
 | `make long` | parameter-range and resolution runs of `dv/tests/long_tests.txt`, outside CI |
 | `make synth` | ORFS synthesis for ASAP7 and OpenSTA timing at both corners, outside CI |
 
-`.ci/run` installs tshark if needed and runs `make lint` and `make elab`, then `make test` and `make mutants` side by side, then `make pcap-check`.
+`.ci/run` installs tshark if needed and checks that `make regs` leaves the generated register files unchanged. It then runs `make lint` and `make elab`, then `make test` and `make mutants` side by side, and last `make pcap-check`.
 
 ## Measured results
 
@@ -84,10 +84,11 @@ Every figure below was measured by the make target named with it, on this
 release. The closed-loop tests run with a 5 us fiber each way, 5 ps rms
 recovered-clock jitter and a Sync every 5.3 us, and score every record read
 after the aligned status is set. CI runs every `top-*` and `unit-*` target of
-the table as a pass or fail check. The `make long` runs (marked L) ran on the
-RTL before the last two fixes (the error of a switchover from a port without
-a valid phase, and the age limit of the channel offsets), which change
-nothing that a lock or line-rate test exercises. `make synth` (marked S) ran
+the table that is not a `make long` run as a pass or fail check. The
+`make long` runs (marked L) ran on the RTL before the last two fixes (the
+error of a switchover from a port without a valid phase, and the age limit of
+the channel offsets), which change nothing that a lock or line-rate test
+exercises. `make synth` (marked S) ran
 before the counter banks of `mto_regs_cnt` were merged into one loop.
 
 | Measurement | Target | Result | Make target |
