@@ -175,6 +175,13 @@ Outcomes where requests meet:
    * - Word 3 read of a FIFO that was empty in the setup cycle, with a push
        in the access cycle
      - Returns zero and pops nothing, so the record stays
+   * - Push after a read of word 0 that found the FIFO empty and before the
+       read of word 3
+     - The read of word 3 pops the new record. Read words 1 to 3 only when
+       word 0 shows a record
+   * - Bad statuses of a long run of one-word frames on one RX port
+     - Statuses that arrive faster than the RX path can count them are not
+       counted
    * - ``TX_CTRL`` committed while a frame is in the TX path
      - The frame is edited and recorded as the value at its SOF says
    * - ``rx_rst[p]`` during a frame
