@@ -179,7 +179,7 @@ Outcomes where requests meet:
        read of word 3
      - The read of word 3 pops the new record. Read words 1 to 3 only when
        word 0 shows a record
-   * - Bad statuses of a long run of one-word frames on one RX port
+   * - Frame statuses of a long run of one-word frames on one RX port
      - Statuses that arrive faster than the RX path can count them are not
        counted
    * - ``TX_CTRL`` committed while a frame is in the TX path
