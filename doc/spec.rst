@@ -290,7 +290,8 @@ A frame is PTP when its EtherType, after zero to two VLAN tags (0x8100 or
 zero and MF clear) or IPv6 (next header 17) with UDP destination port 319 or
 320, and versionPTP is 2. A PTP message shorter than its type needs (34-byte
 header plus 10-byte timestamp for Sync, Delay_Req and Follow_Up, and the
-requestingPortIdentity on top for Delay_Resp) is malformed. The status codes are:
+requestingPortIdentity on top for Delay_Resp) is malformed. The status codes
+are:
 
 ====  ============  ======================================================
 Code  Name          Condition (first that applies)
@@ -888,9 +889,9 @@ so the first window starts with those three cycles counted.
 
 The jitter of a sample grows as 1 / \|1 + d x 2^N\| towards the no-beat band,
 because the beat edge gets slower. With 5 ps rms jitter on the RX edges the
-unit testbench (``make unit-ddmtd``) measures a tracked phase error of about 1.5 ps rms at N = 10
-(1.7 ps at d = -0.67 x 2^-N) and 1 ps rms at N = 14 and 16, with 0.4 to 1.0
-ps rms from d = -11 to +15 ppm at N = 16. Merged timestamps are within about
+unit testbench (``make unit-ddmtd``) measures a tracked phase error of about
+1.5 ps rms at N = 10 (1.7 ps at d = -0.67 x 2^-N) and 1 ps rms at N = 14 and
+16, with 0.4 to 1.0 ps rms from d = -11 to +15 ppm at N = 16. Merged timestamps are within about
 5 ps rms of the RX edge, most of which is the jitter of the edge itself. The
 same testbench sweeps d from -30 to +30 ppm at N = 16. Beat values are within
 0.01 x 2^-N of d there, and count values within 0.05 x 2^-N, including the
