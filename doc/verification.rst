@@ -339,7 +339,7 @@ writes ``OFS_GATE`` and reads it back. After the core reset it also expects
 ``SERVO_STS``, ``GEN`` and ``COMMIT_STS`` to read zero.
 
 Every RX record is compared with the slave's own TOD at the RX edge that
-took its SOF word. The plant samples ``m_tod`` 40 ps before and after that
+took its SOF word. The plant samples ``m_tod_*`` 40 ps before and after that
 edge, and adds the lane offset and subtracts the ``RX_LAT`` that was active
 for the record. A record with a valid phase must lie within 200 ps of that
 value and a coarse record within 4 ns, which is one and a half cycles. When
@@ -918,15 +918,15 @@ the ports of ``mto_top``:
 Check                  Rule
 =====================  ======================================================
 TOD advance            Over every window of 2^N cycles (sampled every 16
-                       cycles), ``m_tod`` advances by 2^N x T within
+                       cycles), ``m_tod_*`` advances by 2^N x T within
                        ``SLEW_MAX`` + 2^N x ``TRIM_MAX`` + ``ALIGN_MAX`` x T
 FFW steps              Each transfer differs from the previous one by at most
                        k x ``FFW_DMAX``, where k - 1 is the number of whole
                        epochs from the start of the previous offer to this
                        transfer, and ``m_ffw_data`` holds while it waits
 TOD error              Within 100 ps of master time
-Loop status            ``exch_faults``: state 2, ``locked`` and ``aligned``
-                       throughout
+Loop status            In ``exch_faults_2step``, state 2 with ``locked`` and
+                       ``aligned`` throughout
 Records and counters   Every Sync copy at the MDI gives one RX record, every
                        Delay_Req one TX record, all scored after alignment
                        (99.9 % within 50 ps, none beyond 200 ps, at least 20
@@ -936,8 +936,8 @@ Records and counters   Every Sync copy at the MDI gives one RX record, every
                        counter moves
 =====================  ======================================================
 
-In ``exch_timeout`` the firmware enables only ``holdover`` and takes the time
-of each rise of ``irq``. The first holdover must come between
+In ``exch_timeout_2step`` the firmware enables only ``holdover`` and takes
+the time of each rise of ``irq``. The first holdover must come between
 ``EXCH_TIMEOUT`` and ``EXCH_TIMEOUT`` + 1 epochs (plus 1 us) after the
 Follow_Up of the last offset before the loss. Each later one must come at
 least ``EXCH_TIMEOUT`` + 1 epochs after the previous one, because the servo
@@ -1233,7 +1233,7 @@ FFW while held           Each held epoch equals the previous FFW moved towards
                          16 LSB (2^-44)
 Trim while held          Every ``TRIM`` reading in holdover is the same
 TOD while held           From E + 96 to E + 1084 of each held epoch,
-                         ``m_tod`` advances by nominal plus the frozen trim
+                         ``m_tod_*`` advances by nominal plus the frozen trim
                          within ``SLEW_MAX``
 Exit                     The FFW does not move at the exit epoch, and
                          ``holdover_exit`` is set
@@ -1276,7 +1276,7 @@ Re-lock                  19 epochs of slew (300 ns at 16 ns per epoch), 38
                          epochs, 744 us in all
 Re-align                 After re-lock, (\|r\| + \|e\|) / 5 ps + 11 +
                          ``LOCK_CNT`` + 2 epochs, with r the residue of
-                         ``m_tod`` against the 2.56 ns grid and e the TOD
+                         ``m_tod_*`` against the 2.56 ns grid and e the TOD
                          error, both measured by the plant at re-lock. 5 ps
                          is ``ALIGN_MAX`` x T, and 11 epochs cover the
                          ``ALIGN_GAIN`` tail from 40 ps to 10 ps
