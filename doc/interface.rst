@@ -21,7 +21,8 @@ Ports
 
 P is ``NUM_PORTS``. Per-port buses are flat, port p in ``[64*p +: 64]`` and
 ``[8*p +: 8]``. Every input is sampled and every output is launched at the
-rising edge of the clock named. Resets are synchronous and active high.
+rising edge of the clock named. Resets are synchronous and active high, and
+each must be held for at least three cycles of its clock.
 
 ====================  ===  ======  =========  ==============================
 Port                  Dir  Width   Clock      Meaning
@@ -34,12 +35,12 @@ Port                  Dir  Width   Clock      Meaning
 ``rx_rst``            in   P       rx_clk[p]  RX reset of each port
 ``s_rx_data``         in   64P     rx_clk[p]  RX MII from the PCS
 ``s_rx_ctrl``         in   8P      rx_clk[p]
-``m_rx_data``         out  64P     rx_clk[p]  RX MII to the MAC, 2 cycles
-``m_rx_ctrl``         out  8P      rx_clk[p]  later
+``m_rx_data``         out  64P     rx_clk[p]  RX MII to the MAC, 2 cycles later
+``m_rx_ctrl``         out  8P      rx_clk[p]
 ``s_tx_data``         in   64P     clk        TX MII from the MAC
 ``s_tx_ctrl``         in   8P      clk
-``m_tx_data``         out  64P     clk        TX MII to the PCS, 13 cycles
-``m_tx_ctrl``         out  8P      clk        later
+``m_tx_data``         out  64P     clk        TX MII to the PCS, 13 cycles later
+``m_tx_ctrl``         out  8P      clk
 ``link_up``           in   P       async      Link status from each PCS
 ``s_apb_psel``        in   1       clk        APB4 completer
 ``s_apb_penable``     in   1       clk
