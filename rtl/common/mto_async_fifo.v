@@ -118,7 +118,7 @@ module mto_async_fifo #(
     end
   endgenerate
 
-  // Write side flush: own reset, own request, or acknowledging the read side
+  // Flush write side on reset or handshake
   assign w_busy  = s_rst || w_req_reg || r_req_sync || (w_ack_reg != {ACK_D{1'b0}});
   assign s_flush = w_busy || (w_hold_reg != HOLD_DONE);
 
@@ -170,7 +170,7 @@ module mto_async_fifo #(
     end
   end
 
-  // Read side flush
+  // Flush read side on reset or handshake
   assign r_busy  = m_rst || r_req_reg || w_req_sync || (r_ack_reg != {ACK_D{1'b0}});
   assign m_flush = r_busy || (r_hold_reg != HOLD_DONE);
 

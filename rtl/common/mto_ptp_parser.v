@@ -67,9 +67,7 @@ module mto_ptp_parser (
     end
   endfunction
 
-  // ---------------------------------------------------------------------
-  // Start detection on the input word
-  // ---------------------------------------------------------------------
+  // Detect frame start
 
   reg            pend_valid_reg;
   reg            pend_lane4_reg;
@@ -87,7 +85,7 @@ module mto_ptp_parser (
   wire           start4 = s_ctrl[4] && (s_data[39:32] == `MTO_XGMII_START);
   wire           sof_in = pend_valid_reg && (!pend_lane4_reg || (s_ctrl[3:0] == 4'd0));
 
-  // A control character in the preamble drops the start
+  // Drop a start with control in the preamble
   always @(*) begin
     pend_valid_next = 1'b0;
     pend_lane4_next = 1'b0;
@@ -124,9 +122,7 @@ module mto_ptp_parser (
   assign m_sof      = sof_d1_reg;
   assign m_sof_lane = lane4_d1_reg ? 3'd4 : 3'd0;
 
-  // ---------------------------------------------------------------------
-  // Stage 1: frame extent, FCS, fixed-offset fields, VLAN tags
-  // ---------------------------------------------------------------------
+  // Track extent and tags in stage 1
 
   reg                 in_frame_reg;
   reg                 in_frame_next;
@@ -155,7 +151,7 @@ module mto_ptp_parser (
   wire    [      3:0] bytes_d1 = end_d1 ? end_lane : 4'd8;
   wire    [POS_W-1:0] len_d1 = pos_cur + {{(POS_W - 4) {1'b0}}, end_lane};
 
-  // Find the first control character of the frame in this word
+  // Find first control character
   always @(*) begin
     end_lanes = ctrl_d1_reg & (lane4_sof ? 8'hF0 : 8'hFF);
     end_lane  = 4'd8;
@@ -167,7 +163,7 @@ module mto_ptp_parser (
 
     in_frame_next = active_d1 && !end_d1;
 
-    // Offsets stop counting past 1 KiB, far beyond any field
+    // Stop counting past 1 KiB, beyond any field
     pos_next = pos_cur;
     if (pos_cur[POS_W-1] || !pos_cur[10]) begin
       pos_next = pos_cur + POS_WORD;
@@ -224,7 +220,7 @@ module mto_ptp_parser (
     end
   end
 
-  // FCS
+  // Check FCS
   wire        crc_valid;
   wire [31:0] crc_value;
 
@@ -241,7 +237,7 @@ module mto_ptp_parser (
       .m_crc  (crc_value)
   );
 
-  // Octets 12 to 31 hold every EtherType, IPv4 and IPv6 field needed
+  // Capture octets 12 to 31, which hold every network field used
   wire [8*FX_BYTES-1:0] fx;
 
   mto_ptp_field #(
@@ -256,9 +252,7 @@ module mto_ptp_parser (
       .m_field(fx)
   );
 
-  // ---------------------------------------------------------------------
-  // Network layer decode from the captured octets
-  // ---------------------------------------------------------------------
+  // Decode network layer
 
   reg             is_ip_reg;
   reg             eth_ptp_reg;
@@ -301,7 +295,7 @@ module mto_ptp_parser (
       end
     endcase
 
-    // IPv4 fragments (MF set or a non-zero offset) are never PTP
+    // Reject IPv4 fragments (MF set or a non-zero offset)
     ipv4_ok = (etype == ETYPE_IPV4) && (ver_ihl[7:4] == 4'd4) && (ver_ihl[3:0] >= IHL_MIN) &&
         (ip_b9 == IP_PROTO_UDP) && !ip_b6[5] && (ip_b6[4:0] == 5'd0) && (ip_b7 == 8'd0);
     ipv6_ok = (etype == ETYPE_IPV6) && (ver_ihl[7:4] == 4'd6) && (ip_b6 == IP_PROTO_UDP);
@@ -333,12 +327,10 @@ module mto_ptp_parser (
     encap_reg <= ipv4_ok ? `MTO_ENC_IPV4 : (ipv6_ok ? `MTO_ENC_IPV6 : `MTO_ENC_ETH);
   end
 
-  // Offset of the PTP header from the first destination address octet
+  // Select PTP header offset
   wire [POS_W-1:0] hdr_off = is_ip_reg ? h_ip_reg : h_eth_reg;
 
-  // ---------------------------------------------------------------------
-  // Stage 2: PTP fields relative to the header offset
-  // ---------------------------------------------------------------------
+  // Capture PTP fields in stage 2
 
   reg  [     63:0] data_d2_reg;
   reg              active_d2_reg;
@@ -530,9 +522,7 @@ module mto_ptp_parser (
     corr_end_off_d3_reg <= hdr_off[10:0];
   end
 
-  // ---------------------------------------------------------------------
-  // Stage 3: status
-  // ---------------------------------------------------------------------
+  // Judge frame status in stage 3
 
   reg [`MTO_PST_W-1:0] status_next;
   reg long_enough;
@@ -547,7 +537,7 @@ module mto_ptp_parser (
   wire ptp_next = cls && long_enough && !runt_d3_reg;
 
   always @(*) begin
-    // Bytes each messageType needs: header, timestamp, requestingPortIdentity
+    // Look up length each messageType needs
     case (msg_type)
       `MTO_MSG_SYNC, `MTO_MSG_DELAY_REQ, `MTO_MSG_PDELAY_REQ, `MTO_MSG_FOLLOW_UP: begin
         need_len    = {4'd0, LEN_TS};
@@ -604,6 +594,7 @@ module mto_ptp_parser (
   assign m_one_step     = one_step_reg;
   assign m_one_step_off = one_step_off_reg;
 
+  // Register frame result
   reg                  eof_reg;
   reg [`MTO_PST_W-1:0] status_reg;
   reg                  ptp_reg;
