@@ -54,7 +54,7 @@ module mto_ddmtd #(
   // 2^-4 core cycles
   localparam XING_Q = 40;
 
-  // Core cycle counter and its Gray copies
+  // Count core cycles, with Gray copies
   reg  [CW-1:0] cnt_reg;
   reg  [CW-1:0] gray_rise_reg;
   reg  [CW-1:0] gray_fall_reg;
@@ -83,7 +83,7 @@ module mto_ddmtd #(
   assign gray_rise = gray_rise_reg;
   assign gray_fall = gray_fall_reg;
 
-  // Window of the RX cycle count
+  // Time the RX count window
   reg [WIN_W-1:0] window_reg;
   reg             window_end_reg;
 
@@ -129,7 +129,7 @@ module mto_ddmtd #(
     end
   end
 
-  // Helper counters, modulo 2^N - 1 and binary
+  // Count helper cycles, modulo 2^N - 1 and binary
   reg [     N-1:0] count_reg;
   reg [WIDE_W-1:0] count_wide_reg;
 
@@ -167,7 +167,7 @@ module mto_ddmtd #(
     end
   endgenerate
 
-  // Core clock beat
+  // Detect core clock beat
   wire       clk_edge_valid;
   wire [N:0] clk_edge_tag;
   reg        clk_tag_ok_reg;
@@ -199,7 +199,7 @@ module mto_ddmtd #(
     end
   end
 
-  // Per-port chain
+  // Track each port
   generate
     for (p = 0; p < P; p = p + 1) begin : g_port
       wire              edge_valid;

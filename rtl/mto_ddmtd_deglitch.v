@@ -114,7 +114,7 @@ module mto_ddmtd_deglitch #(
     last_wide_reg  <= last_wide_next;
   end
 
-  // Spread of the transitions, modulo 2^N - 1
+  // Measure spread modulo 2^N - 1
   wire [LOG2N:0] spread_raw = {1'b0, last_reg} - {1'b0, first_reg};
   wire [LOG2N-1:0] spread     = spread_raw[LOG2N] ? spread_raw[LOG2N-1:0] - 1'b1 : spread_raw[LOG2N-1:0];
 
@@ -134,7 +134,7 @@ module mto_ddmtd_deglitch #(
     wide_sum_reg <= {1'b0, first_wide_reg} + {1'b0, last_wide_reg};
   end
 
-  // Mean of first and last transition in half helper cycles
+  // Take mean of first and last transitions, in half helper cycles
   wire [LOG2N+1:0] mean_sum = {1'b0, first2_reg} + {2'b00, spread_reg};
   wire [LOG2N:0]   mean_mod = (mean_sum >= MOD2) ? mean_sum[LOG2N:0] - MOD2[LOG2N:0] : mean_sum[LOG2N:0];
 

@@ -142,7 +142,7 @@ module mto_ddmtd_fdet #(
     end
   end
 
-  // Count over the window as d x 2^40, saturated
+  // Scale the window count to d x 2^40, saturated
   wire [WIDE_DEV_W-1:0] dev_wide = {{(36 - LOG2N) {verdict_dev_reg[DEV_W-1]}}, verdict_dev_reg} << (36 - LOG2N);
   wire dev_neg = verdict_dev_reg[DEV_W-1];
   wire dev_big = dev_neg ? !(&dev_wide[WIDE_DEV_W-1:31]) : |dev_wide[WIDE_DEV_W-1:31];
@@ -163,7 +163,7 @@ module mto_ddmtd_fdet #(
     end
   end
 
-  // Numerator 2(2^N - 1) - 2B for a port ahead of the helper
+  // Form numerator 2(2^N - 1) - 2B for a port ahead of the helper
   wire [ LOG2N+6:0] period_ext = {{(LOG2N + 7 - PER_W) {1'b0}}, s_period};
   wire [ LOG2N+6:0] num_fwd = MOD2 - period_ext;
   wire              num_neg = num_fwd[LOG2N+6];

@@ -115,7 +115,7 @@ module mto_ddmtd_merge (
     end
   end
 
-  // Stage 1: phase and TOD of cycle m
+  // Latch phase and TOD of cycle m
   reg                    s1_valid_reg;
   reg [            31:0] s1_phase_reg;
   reg [   `MTO_TS_W-1:0] s1_tod_reg;
@@ -138,7 +138,7 @@ module mto_ddmtd_merge (
     s1_coarse_reg <= (hit_class == C_COARSE) || !phase_ok;
   end
 
-  // Stage 2: phase x T, split in two halves
+  // Multiply phase by T in two halves
   reg                    s2_valid_reg;
   reg [            41:0] s2_prod_hi_reg;
   reg [            41:0] s2_prod_lo_reg;
@@ -163,7 +163,7 @@ module mto_ddmtd_merge (
     s2_coarse_reg  <= s1_coarse_reg;
   end
 
-  // Stage 3: sum the halves, keep 2^-16 ns
+  // Sum the halves, keeping 2^-16 ns
   /* verilator lint_off UNUSEDSIGNAL */
   wire [            57:0] prod_sum = {s2_prod_hi_reg, 16'd0} + {16'd0, s2_prod_lo_reg};
   /* verilator lint_on UNUSEDSIGNAL */
@@ -190,7 +190,7 @@ module mto_ddmtd_merge (
     s3_coarse_reg <= s2_coarse_reg;
   end
 
-  // Stage 4: add to the nanoseconds and fraction
+  // Add the offset to ns and fraction
   wire [16:0] frac_sum = {1'b0, s3_tod_reg[`MTO_TS_FRAC]} + {1'b0, s3_offset_reg[15:0]};
   wire [30:0] ns_sum = {1'b0, s3_tod_reg[`MTO_TS_NS]} + {29'd0, s3_offset_reg[17:16]} +
                       {30'd0, frac_sum[16]};
@@ -219,7 +219,7 @@ module mto_ddmtd_merge (
     s4_coarse_reg <= s3_coarse_reg;
   end
 
-  // Stage 5: wrap the nanoseconds into the seconds
+  // Wrap ns into the seconds
   wire                    ns_wrap = s4_ns_reg >= NS_WRAP;
   wire [            29:0] ns_out = ns_wrap ? s4_ns_reg[29:0] - NS_WRAP[29:0] : s4_ns_reg[29:0];
 

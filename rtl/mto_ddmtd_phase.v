@@ -35,11 +35,11 @@ module mto_ddmtd_phase #(
     end
   end
 
-  // Phase against the latest core clock tag, modulo 2(2^N - 1) half cycles
+  // Take phase against latest core clock tag, modulo 2(2^N - 1) half cycles
   wire [LOG2N+1:0] phase_raw = {1'b0, edge_tag} - {1'b0, clk_tag};
   wire [  LOG2N:0] phase_mod = phase_raw[LOG2N+1] ? phase_raw[LOG2N:0] + MOD2 : phase_raw[LOG2N:0];
 
-  // Beat period and age of the edge in half helper cycles
+  // Measure beat period and edge age in half helper cycles
   reg              prev_ok_reg;
   reg  [PER_W-1:0] prev_wide_reg;
   wire [PER_W-1:0] period_full = edge_wide[PER_W-1:0] - prev_wide_reg;
@@ -70,7 +70,7 @@ module mto_ddmtd_phase #(
     stage_age_reg       <= (|age_full[WIDE_W:AGE_W]) ? AGE_MAX : age_full[AGE_W-1:0];
   end
 
-  // Rescale to 2^-32 cycle: p x 2^(32-N) + p x 2^(32-2N), p in half units
+  // Rescale to 2^-32 cycle as p x 2^(32-N) + p x 2^(32-2N), p in half units
   wire [     63:0] scale_hi = {{(63 - LOG2N) {1'b0}}, stage_phase_reg} << (63 - LOG2N);
   wire [     63:0] scale_lo = {{(63 - LOG2N) {1'b0}}, stage_phase_reg} << (63 - 2 * LOG2N);
   /* verilator lint_off UNUSEDSIGNAL */

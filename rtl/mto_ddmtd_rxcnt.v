@@ -40,7 +40,7 @@ module mto_ddmtd_rxcnt #(
     end
   endgenerate
 
-  // Decode and difference once per core cycle
+  // Decode Gray count
   reg [GRAY_W-1:0] bin_sync;
   integer k;
   always @* begin
@@ -51,7 +51,7 @@ module mto_ddmtd_rxcnt #(
   end
 
   // Difference only once the synchronizer and the previous value hold real
-  // counts, two cycles after reset
+  // counts, three cycles after reset
   reg  [       1:0] fill_reg;
   wire              prev_ok = (fill_reg == FILL_DONE);
   reg  [GRAY_W-1:0] bin_prev_reg;

@@ -82,7 +82,7 @@ module mto_ddmtd_tracker #(
     end
   end
 
-  // Residual against the prediction at the edge, wrapped to half a cycle
+  // Take residual at the edge, wrapped to half a cycle
   reg        res_valid_reg;
   reg [47:0] res_reg;
 
