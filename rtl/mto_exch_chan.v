@@ -146,10 +146,9 @@ module mto_exch_chan (
     end
   end
 
-  // Delay a generation change to each stage it acts on
-  //
-  // These registers ignore a restart, because a restart after the change must
-  // not lose the shift of mpd_f that the change has already made.
+  // Delay a generation change to each stage it acts on. These registers
+  // ignore a restart, because a restart after the change must not lose the
+  // shift of mpd_f that the change has already made.
   reg [STEP_SHIFT:1] step_reg;
 
   always @(posedge clk) begin
@@ -187,10 +186,9 @@ module mto_exch_chan (
     end
   end
 
-  // Hold the shift until its slot in the filter
-  //
-  // Generation changes are at least 14 cycles apart, so the halved sum stays
-  // in place until the slot comes.
+  // Hold the shift until its slot in the filter. Generation changes are at
+  // least 14 cycles apart, so the halved sum stays in place until the slot
+  // comes.
   wire [63:0] shift_value = {{31{lat_half_reg[32]}}, lat_half_reg};
 
   // Pair messages

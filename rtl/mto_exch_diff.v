@@ -28,7 +28,7 @@ module mto_exch_diff (
   localparam KIND_SYNC = 1'b0;
   localparam PSTEP_W = `MTO_PSTEP_W;
 
-  // Operand fields {sec 48, ns 32, frac 16}
+  // Split operands {sec 48, ns 32, frac 16}
   wire [47:0] a_sec = s_a[95:48];
   wire [31:0] a_ns = s_a[47:16];
   wire [15:0] a_frac = s_a[15:0];
@@ -41,10 +41,9 @@ module mto_exch_diff (
   wire [32:0] ns_diff = {1'b0, a_ns} - {1'b0, b_ns};
   wire [16:0] frac_diff = {1'b0, a_frac} - {1'b0, b_frac};
 
-  // Fold the pending step into the correction
-  //
-  // C - Q takes -p for a Sync pair and +p for a delay pair. The +1 of the
-  // negation rides in the free low bit of the carry-save carry word.
+  // Fold the pending step into the correction. C - Q takes -p for a Sync
+  // pair and +p for a delay pair. The +1 of the negation rides in the free low
+  // bit of the carry-save carry word.
   wire [63:0] p_ext = {{(64 - PSTEP_W) {s_p[PSTEP_W-1]}}, s_p};
   wire [63:0] q_opd = (s_kind == KIND_SYNC) ? ~p_ext : p_ext;
   wire [63:0] csa_sum = s_c1 ^ s_c2 ^ q_opd;
