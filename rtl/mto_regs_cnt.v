@@ -45,7 +45,7 @@ module mto_regs_cnt #(
   genvar b;
   genvar k;
   generate
-    // Port increments, absent ports tied low
+    // Tie increments of absent ports low
     for (b = 0; b < MAX_PORTS; b = b + 1) begin : g_port_inc
       if (b < NUM_PORTS) begin : g_on
         assign bank_inc[PORT_SLOTS*b+:PORT_SLOTS] = cnt_inc_port[16*b+:16];
@@ -54,7 +54,7 @@ module mto_regs_cnt #(
       end
     end
 
-    // Counters, unused slots read as zero
+    // Count events, unused slots read as zero
     for (b = 0; b < BANKS; b = b + 1) begin : g_bank
       for (k = 0; k < PORT_SLOTS; k = k + 1) begin : g_cnt
         if ((b < NUM_PORTS && k < PORT_USED) ||

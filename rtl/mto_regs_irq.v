@@ -58,9 +58,7 @@ module mto_regs_irq #(
 
   genvar g;
 
-  //--------------------------------------------------------------------------
-  // Sources
-  //--------------------------------------------------------------------------
+  // Gather event sources
 
   reg                  locked_reg;
   reg                  aligned_reg;
@@ -132,9 +130,7 @@ module mto_regs_irq #(
     fifo_raw_set[`MTO_RM_IRQ_FIFO_RAW_TX_OVERFLOW] = tx_drop;
   end
 
-  //--------------------------------------------------------------------------
-  // Sticky status and enables
-  //--------------------------------------------------------------------------
+  // Keep sticky status and enables
 
   reg  [31:0] status_reg;
   wire [31:0] status_next;

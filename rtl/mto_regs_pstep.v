@@ -53,13 +53,11 @@ module mto_regs_pstep #(
 
   integer i;
 
-  //--------------------------------------------------------------------------
-  // Latency part, formed ahead
-  //--------------------------------------------------------------------------
+  // Form latency part ahead
 
   // The shadow bank is stable for at least two cycles before an apply, and the
   // old bank is taken from the active bank's next value, so this free-running
-  // pipeline holds the right value in the apply cycle (asserted in the checker).
+  // pipeline holds the right value in the apply cycle.
 
   reg [PSH_W-1:0] shadow;
   reg [PSH_W-1:0] active;
@@ -135,9 +133,7 @@ module mto_regs_pstep #(
     end
   end
 
-  //--------------------------------------------------------------------------
-  // Apply cycle: qualify, then add the offsets and the low half
-  //--------------------------------------------------------------------------
+  // Qualify and add low half at apply
 
   wire same_ref;
   wire qualified;
@@ -214,9 +210,7 @@ module mto_regs_pstep #(
     end
   end
 
-  //--------------------------------------------------------------------------
-  // Next cycle: high half, saturation and the zero test
-  //--------------------------------------------------------------------------
+  // Add high half and saturate
 
   wire [HIGH_W-1:0] high;
   wire [ SUM_W-1:0] amount;
