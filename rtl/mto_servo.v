@@ -110,8 +110,7 @@ module mto_servo #(
   // An FFW change per epoch is within FFW_DMAX, so 33 bits signed
   localparam STEP_W = 33;
 
-  // ------------------------------------------------------------------
-  // Epoch timer
+  // Time the epochs
 
   reg [N-1:0] epoch_cnt_reg;
   reg         epoch_reg;
@@ -128,8 +127,7 @@ module mto_servo #(
 
   assign epoch = epoch_reg;
 
-  // ------------------------------------------------------------------
-  // Reference port, sampled in the epoch cycle
+  // Sample the reference port in the epoch cycle
 
   reg  [       2:0] state_reg;
 
@@ -191,8 +189,7 @@ module mto_servo #(
       .switchover      (switchover)
   );
 
-  // ------------------------------------------------------------------
-  // Update sequence counter
+  // Count the update sequence
 
   reg [SEQ_W-1:0] seq_reg;
 
@@ -210,7 +207,6 @@ module mto_servo #(
 
   assign commit = seq_reg == SEQ_COMMIT;
 
-  // ------------------------------------------------------------------
   // Loop registers
 
   reg  [               FFW_W-1:0] ffw_reg;
@@ -227,9 +223,8 @@ module mto_servo #(
   wire [               FFW_W-1:0] ffw_avg;
   wire [              TRIM_W-1:0] trim_hold;
 
-  // ------------------------------------------------------------------
-  // Errors. These and the loop terms below run freely and settle long
-  // before the commit, because their operands hold from the sampling on.
+  // Form the errors. These and the loop terms below run freely and settle
+  // long before the commit, because their operands hold from the sampling on.
 
   reg  [                PH_W-1:0] err_reg;
   reg  [               OFS_W-1:0] ofs_cur_reg;
@@ -239,8 +234,8 @@ module mto_servo #(
   wire [       HANDOVER_LOG2-1:0] fdet_low = smp_fdet[HANDOVER_LOG2-1:0];
 
   always @(posedge clk) begin
-    // Phase error and offset. A switchover away from a port without a valid
-    // phase keeps the error of the last phase-locked update, as its rebase does.
+    // Take the phase error and offset. A switchover away from a port without a
+    // valid phase keeps the error of the last phase-locked update, as its rebase does.
     if (switchover && !smp_ph_ok_old) begin
       err_reg <= prop_err_reg;
     end else begin
@@ -248,7 +243,7 @@ module mto_servo #(
     end
     ofs_cur_reg <= smp_ofs_new ? smp_ofs : ofs_last_reg;
 
-    // Handover threshold
+    // Compare fdet with the handover threshold
     fdet_small_reg <= (fdet_high == {(FDET_W-HANDOVER_LOG2){1'b0}}) ||
                       ((fdet_high == {(FDET_W-HANDOVER_LOG2){1'b1}}) &&
                        (fdet_low != {HANDOVER_LOG2{1'b0}}));
@@ -257,8 +252,7 @@ module mto_servo #(
   wire              hold_exit = hold_mode && smp_ref_ok && smp_ph_ok;
   wire              hold_move = (pll_mode && ref_lost) || (hold_mode && !hold_exit);
 
-  // ------------------------------------------------------------------
-  // Gains through the shared multiplier
+  // Apply gains through the shared multiplier
 
   reg               mul_start;
   reg  [      63:0] mul_operand;
@@ -341,8 +335,7 @@ module mto_servo #(
     end
   end
 
-  // ------------------------------------------------------------------
-  // Frequency loop
+  // Form the frequency loop terms
 
   wire [63:0] ffw_wide = {{(64 - FFW_W) {ffw_reg[FFW_W-1]}}, ffw_reg};
   wire [63:0] ffw_avg_wide = {{(64 - FFW_W) {ffw_avg[FFW_W-1]}}, ffw_avg};
@@ -368,7 +361,7 @@ module mto_servo #(
   wire [63:0] freq_diff;
   wire [63:0] freq_base;
 
-  // gain(kp_p, e_p) - gain(FREQ_KP, e_p)
+  // Form the gain change transfer, gain(kp_p, e_p) - gain(FREQ_KP, e_p)
   mto_servo_add u_add_diff (
       .clk(clk),
       .a  (gain_kp_old_reg),
@@ -377,7 +370,7 @@ module mto_servo #(
       .y  (freq_diff)
   );
 
-  // I_f + d_f
+  // Move the integral by the transfer (I_f + d_f)
   mto_servo_add u_add_move (
       .clk(clk),
       .a  (freq_int_reg),
@@ -386,7 +379,7 @@ module mto_servo #(
       .y  (freq_base)
   );
 
-  // I_f + k_f
+  // Add the integral step (I_f + k_f)
   mto_servo_add u_add_int (
       .clk(clk),
       .a  (freq_base),
@@ -395,7 +388,7 @@ module mto_servo #(
       .y  (freq_try)
   );
 
-  // p_f + i_try, ffw + gain(FLL_GAIN, fdet) or ffw_avg
+  // Add the proportional term, the FLL step or the holdover target
   mto_servo_add u_add_raw (
       .clk(clk),
       .a  (raw_a),
@@ -404,7 +397,7 @@ module mto_servo #(
       .y  (ffw_raw)
   );
 
-  // Range and rate limits
+  // Limit FFW range and rate
   wire [30:0] ffw_cap_mant = cfg_ffw_max[31] ? CAP_LIMIT[30:0] : cfg_ffw_max[30:0];
   wire signed [64:0] ffw_cap = {26'd0, ffw_cap_mant, 8'd0};
   wire signed [64:0] ffw_raw_wide = {ffw_raw[63], ffw_raw};
@@ -424,7 +417,7 @@ module mto_servo #(
   wire ki_neg = gain_ki_reg[63];
 
   always @(posedge clk) begin
-    // clamp(ffw_raw, A_f)
+    // Clamp to the FFW range
     if (ffw_raw_wide > ffw_cap) begin
       ffw_lim_reg <= ffw_cap[FFW_W:0];
     end else if (ffw_raw_wide < -ffw_cap) begin
@@ -433,7 +426,7 @@ module mto_servo #(
       ffw_lim_reg <= ffw_raw_wide[FFW_W:0];
     end
 
-    // clamp(ffw_lim - ffw, FFW_DMAX)
+    // Clamp the step to FFW_DMAX
     ffw_step_reg <= {ffw_lim_reg[FFW_W], ffw_lim_reg} - {{2{ffw_reg[FFW_W-1]}}, ffw_reg};
     if (ffw_step_reg > ffw_dmax) begin
       ffw_step_lim_reg <= ffw_dmax[STEP_W-1:0];
@@ -444,14 +437,13 @@ module mto_servo #(
     end
     ffw_new_reg <= ffw_new_sum;
 
-    // Conditional integration
+    // Hold the integral when the clamp opposes it
     freq_hold_reg <= (ffw_new_ext != ffw_raw_wide) &&
                      ((ki_pos && (ffw_raw_wide > ffw_new_ext)) ||
                       (ki_neg && (ffw_raw_wide < ffw_new_ext)));
   end
 
-  // ------------------------------------------------------------------
-  // Alignment
+  // Clamp the alignment move
 
   wire        [31:0] align_cap = cfg_align_max[31] ? CAP_LIMIT : cfg_align_max;
   wire signed [64:0] align_cap_wide = {33'd0, align_cap};
@@ -469,8 +461,7 @@ module mto_servo #(
     end
   end
 
-  // ------------------------------------------------------------------
-  // Time loop
+  // Form the time loop terms
 
   wire        [63:0] time_try;
   wire        [30:0] trim_cap_mant = cfg_trim_max[31] ? CAP_LIMIT[30:0] : cfg_trim_max[30:0];
@@ -479,7 +470,7 @@ module mto_servo #(
   wire signed [63:0] gain_tkp = gain_tkp_reg;
   wire        [31:0] slew_neg = -gain_tkp_reg[31:0];
 
-  // I_t - k_t
+  // Step the time integral (I_t - k_t)
   mto_servo_add u_add_time (
       .clk(clk),
       .a  (time_int_reg),
@@ -493,7 +484,7 @@ module mto_servo #(
   reg [      63:0] slew_new_reg;
 
   always @(posedge clk) begin
-    // clamp(t_try, A_t), and hold I_t when clamped in the update direction
+    // Clamp to the trim limit, holding I_t when clamped in the update direction
     if (time_try_wide > trim_cap) begin
       trim_new_reg  <= trim_cap[TRIM_W-1:0];
       time_hold_reg <= gain_tki_reg[63];
@@ -505,7 +496,7 @@ module mto_servo #(
       time_hold_reg <= 1'b0;
     end
 
-    // sat64(-gain(TIME_KP, o) x 2^32)
+    // Saturate the slew, -gain(TIME_KP, o) x 2^32
     if (gain_tkp <= -64'sh8000_0000) begin
       slew_new_reg <= 64'h7FFF_FFFF_FFFF_FFFF;
     end else if (gain_tkp > 64'sh8000_0000) begin
@@ -515,8 +506,7 @@ module mto_servo #(
     end
   end
 
-  // ------------------------------------------------------------------
-  // Update decision
+  // Decide the update
 
   wire servo_on = cfg_servo_en;
   wire go_free = !servo_on;
@@ -534,16 +524,15 @@ module mto_servo #(
   wire time_update = pll_update && cfg_time_en && smp_ofs_new;
   wire align_update = pll_update && cfg_align_en;
 
-  // ------------------------------------------------------------------
-  // Setpoint with the switchover rebase and the alignment
+  // Rebase and align the setpoint
 
   reg [PH_W-1:0] rebase_reg;
   reg [PH_W-1:0] setpoint_base_reg;
   reg [PH_W-1:0] setpoint_new_reg;
 
   always @(posedge clk) begin
-    // ph[r] - ph[r_old], both of the epoch cycle. Without a valid phase on
-    // the old port the rebase keeps the error of the last phase-locked update.
+    // Rebase by ph[r] - ph[r_old], both of the epoch cycle. Without a valid
+    // phase on the old port the rebase keeps the error of the last phase-locked update.
     if (!switchover) begin
       rebase_reg <= {PH_W{1'b0}};
     end else if (smp_ph_ok_old) begin
@@ -555,8 +544,7 @@ module mto_servo #(
     setpoint_new_reg <= setpoint_base_reg + (align_update ? align_reg : 32'd0);
   end
 
-  // ------------------------------------------------------------------
-  // Lock status and holdover values
+  // Track lock and holdover values
 
   mto_servo_lock u_lock (
       .clk               (clk),
@@ -584,7 +572,6 @@ module mto_servo #(
       .trim_hold         (trim_hold)
   );
 
-  // ------------------------------------------------------------------
   // Commit at the end of the sequence
 
   reg            slew_valid_reg;
@@ -637,7 +624,7 @@ module mto_servo #(
           setpoint_reg <= setpoint_new_reg;
         end
 
-        // State and frequency loop
+        // Update state and frequency loop
         if (go_free) begin
           state_reg    <= ST_FREE;
           ffw_reg      <= {FFW_W{1'b0}};
@@ -678,12 +665,12 @@ module mto_servo #(
           state_reg <= ST_FLL;
         end
 
-        // Alignment move
+        // Move the alignment
         if (align_update) begin
           align_move_reg <= align_reg;
         end
 
-        // Time loop
+        // Update the time loop
         if (time_update) begin
           slew_add_reg <= slew_new_reg;
           trim_reg     <= trim_new_reg;
@@ -703,7 +690,6 @@ module mto_servo #(
   assign trim        = trim_reg;
   assign exch_reseed = reseed_reg;
 
-  // ------------------------------------------------------------------
   // Offer the newest FFW whenever the interface is free
 
   reg  [FFW_W-1:0] ffw_out_reg;
@@ -730,8 +716,7 @@ module mto_servo #(
   assign m_ffw_valid     = ffw_valid_reg;
   assign m_ffw_data      = ffw_out_reg;
 
-  // ------------------------------------------------------------------
-  // Status
+  // Drive the status
 
   assign sts_servo_state = state_reg;
   assign sts_locked      = locked;

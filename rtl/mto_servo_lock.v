@@ -42,8 +42,7 @@ module mto_servo_lock (
   localparam AVG_LOG2 = 4;
   localparam [63:0] AVG_HALF = 64'd1 << (AVG_LOG2 - 1);
 
-  // ------------------------------------------------------------------
-  // Magnitudes and thresholds, settled long before the commit
+  // Form magnitudes and thresholds, settled long before the commit
 
   reg [   32:0] err_abs_reg;
   reg [   32:0] res_abs_reg;
@@ -56,12 +55,12 @@ module mto_servo_lock (
   reg           align_out_reg;
 
   always @(posedge clk) begin
-    // Magnitudes
+    // Take magnitudes
     err_abs_reg <= err[PH_W-1] ? {1'b0, ~err} + 33'd1 : {1'b0, err};
     res_abs_reg <= res[31] ? {1'b0, ~res} + 33'd1 : {1'b0, res};
     ofs_abs_reg <= ofs_cur[OFS_W-1] ? {1'b0, ~ofs_cur} + 1'b1 : {1'b0, ofs_cur};
 
-    // Thresholds
+    // Compare with thresholds
     lock_in_ph_reg <= err_abs_reg < {1'b0, cfg_lock_ph_thr};
     lock_out_ph_reg <= err_abs_reg > {1'b0, cfg_unlock_ph_thr};
     lock_in_ofs_reg <= ofs_abs_reg < {33'd0, cfg_lock_ofs_thr};
@@ -70,8 +69,7 @@ module mto_servo_lock (
     align_out_reg <= res_abs_reg > {1'b0, cfg_unalign_thr};
   end
 
-  // ------------------------------------------------------------------
-  // Lock and alignment counts
+  // Count lock and alignment
 
   reg  [7:0] lock_cnt_reg;
   reg  [7:0] align_cnt_reg;
@@ -95,7 +93,7 @@ module mto_servo_lock (
     align_cnt_next = 8'd0;
     aligned_next   = 1'b0;
     if (pll_update) begin
-      // Lock
+      // Update lock
       if (lock_out) begin
         lock_cnt_next = 8'd0;
         locked_next   = 1'b0;
@@ -121,8 +119,7 @@ module mto_servo_lock (
     end
   end
 
-  // ------------------------------------------------------------------
-  // Holdover values
+  // Form holdover values
 
   wire        [      30:0] trim_cap_mant = cfg_trim_max[31] ? CAP_LIMIT[30:0] : cfg_trim_max[30:0];
   wire signed [  TRIM_W:0] trim_cap = {2'd0, trim_cap_mant, 8'd0};
@@ -133,7 +130,7 @@ module mto_servo_lock (
 
   wire signed [  TRIM_W:0] trim_avg_wide = {trim_avg_reg[TRIM_W-1], trim_avg_reg};
 
-  // clamp(trim_avg, A_t)
+  // Clamp trim average to the trim limit
   always @(posedge clk) begin
     if (trim_avg_wide > trim_cap) begin
       trim_hold_reg <= trim_cap[TRIM_W-1:0];
@@ -144,7 +141,7 @@ module mto_servo_lock (
     end
   end
 
-  // Running averages, from the values a phase-locked update commits
+  // Average the values that a phase-locked update commits
   reg  [TRIM_W-1:0] trim_next_reg;
   reg  [   FFW_W:0] ffw_avg_diff_reg;
   reg  [  TRIM_W:0] trim_avg_diff_reg;
@@ -165,8 +162,7 @@ module mto_servo_lock (
                         {{AVG_LOG2{trim_avg_round[TRIM_W]}}, trim_avg_round[TRIM_W-1:AVG_LOG2]};
   end
 
-  // ------------------------------------------------------------------
-  // Commit
+  // Commit lock state and averages
 
   always @(posedge clk) begin
     if (rst) begin

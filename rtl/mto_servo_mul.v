@@ -22,8 +22,7 @@ module mto_servo_mul (
   localparam signed [63:0] SAT_MAX = {1'b0, {63{1'b1}}};
   localparam signed [63:0] SAT_MIN = {1'b1, {63{1'b0}}};
 
-  // ------------------------------------------------------------------
-  // Operand, one 16-bit chunk per cycle, low chunk first
+  // Load the operand, one 16-bit chunk per cycle, low chunk first
 
   reg [       63:0] op_reg;
   reg [       15:0] mant_reg;
@@ -52,8 +51,7 @@ module mto_servo_mul (
     end
   end
 
-  // ------------------------------------------------------------------
-  // Partial product, with the top chunk signed
+  // Form partial product, top chunk signed
 
   reg                       pp_valid_reg;
   reg         [        1:0] pp_chunk_reg;
@@ -79,7 +77,6 @@ module mto_servo_mul (
     pp_reg       <= chunk_ext * mant_ext;
   end
 
-  // ------------------------------------------------------------------
   // Accumulate with the carry part of the previous sum
 
   reg prod_valid_reg;
@@ -113,7 +110,6 @@ module mto_servo_mul (
     end
   end
 
-  // ------------------------------------------------------------------
   // Shift right by s keeping the round bit, or left by -s
 
   reg shift_valid_reg;
@@ -145,7 +141,6 @@ module mto_servo_mul (
     neg_reg   <= wide_shift[WIDE_W-1];
   end
 
-  // ------------------------------------------------------------------
   // Round half up and saturate
 
   reg        result_valid_reg;

@@ -56,8 +56,7 @@ module mto_servo_ref #(
   localparam [PH_GAP_W-1:0] PH_GAP_LOST = 4'd8;
   localparam OFS_GAP_W = 16;
 
-  // ------------------------------------------------------------------
-  // Reference port, with out-of-range numbers read as port 0
+  // Read an out-of-range reference port as port 0
 
   wire [PORT_W-1:0] ref_port = ({1'b0, cfg_ref_port} < PORTS) ? cfg_ref_port[PORT_W-1:0] :
                                                                {PORT_W{1'b0}};
@@ -67,8 +66,7 @@ module mto_servo_ref #(
   wire [P-1:0] usable = link & ~stopped & in_range;
   wire [P-1:0] linked = link & ~stopped;
 
-  // ------------------------------------------------------------------
-  // Newest fdet and offset, and the phase samples of every port, in the epoch
+  // Hold the newest fdet, offset and phase samples of the epoch
 
   reg [FDET_W-1:0] fdet_hold_reg;
   reg fdet_new_reg;
@@ -99,7 +97,6 @@ module mto_servo_ref #(
     end
   end
 
-  // ------------------------------------------------------------------
   // Sample in the epoch cycle
 
   reg [       2:0] smp_port_cfg_reg;
@@ -145,8 +142,7 @@ module mto_servo_ref #(
     end
   end
 
-  // ------------------------------------------------------------------
-  // A switchover judges the new port from the cycle after the epoch on
+  // Judge the new port from the cycle after the epoch on a switchover
 
   wire switch_now = pll_mode && (handover_reg || commit_handover);
   wire [PORT_W-1:0] judge_port = switch_now ? ref_port : smp_port_reg;
@@ -165,8 +161,7 @@ module mto_servo_ref #(
   assign ref_change   = cfg_ref_port != smp_port_cfg_reg;
   assign switchover   = switch_now;
 
-  // ------------------------------------------------------------------
-  // Gap counts and reference loss
+  // Count gaps and judge reference loss
 
   reg  [ PH_GAP_W-1:0] ph_gap_reg;
   reg  [OFS_GAP_W-1:0] ofs_gap_reg;
@@ -178,7 +173,7 @@ module mto_servo_ref #(
   wire                 ph_seen = smp_ph_seen_reg[judge_port];
 
   always @(posedge clk) begin
-    // Gap counts of this epoch
+    // Count gaps of this epoch
     if (!pll_mode || ph_seen) begin
       ph_gap_new_reg <= {PH_GAP_W{1'b0}};
     end else if (&ph_gap_reg) begin
@@ -194,7 +189,7 @@ module mto_servo_ref #(
       ofs_gap_new_reg <= ofs_gap_reg + 1'b1;
     end
 
-    // Loss causes other than ref_ok
+    // Judge loss causes other than ref_ok
     ph_lost_reg <= ph_gap_new_reg >= PH_GAP_LOST;
     ofs_lost_reg <= cfg_time_en && (cfg_exch_timeout != {OFS_GAP_W{1'b0}}) &&
                     (ofs_gap_new_reg >= cfg_exch_timeout);
