@@ -82,8 +82,7 @@ module mto_tod #(
 
   integer                   i;
 
-  // ------------------------------------------------------------------
-  // Slew and pending step shares
+  // Form slew and pending step shares
 
   wire signed [SHARE_W-1:0] share;
   wire        [PSTEP_W-1:0] lead_pstep;
@@ -105,8 +104,7 @@ module mto_tod #(
       .lead_pstep  (lead_pstep)
   );
 
-  // ------------------------------------------------------------------
-  // Nominal increment with the rate trim
+  // Trim the nominal increment
 
   reg signed [DELTA_W-1:0] inc_reg;
 
@@ -118,8 +116,7 @@ module mto_tod #(
     end
   end
 
-  // ------------------------------------------------------------------
-  // Alignment move floor(-align_move x period / 2^32)
+  // Scale the alignment move, floor(-align_move x period / 2^32)
 
   reg move_valid1_reg;
   reg move_valid2_reg;
@@ -161,22 +158,21 @@ module mto_tod #(
     // Negate
     move_neg_reg <= -{align_move[31], align_move};
 
-    // Partial products
+    // Form partial products
     move_pp0_reg <= move_neg_reg * $signed({1'b0, PERIOD_K0});
     move_pp1_reg <= move_neg_reg * $signed({1'b0, PERIOD_K1});
     move_pp2_reg <= move_neg_reg * $signed({1'b0, PERIOD_K2});
     move_pp3_reg <= move_neg_reg * $signed({1'b0, PERIOD_K3});
 
-    // Pair sums
+    // Sum pairs
     move_lo_reg <= move_pp0_wide + (move_pp1_wide <<< 16);
     move_hi_reg <= move_pp2_wide + (move_pp3_wide <<< 16);
 
-    // Floor of the product over 2^32
+    // Take the floor of the product over 2^32
     move_reg <= move_sum[MOVE_W-1:0];
   end
 
-  // ------------------------------------------------------------------
-  // Increment packets
+  // Build increment packets
 
   reg signed [DELTA_W-1:0] p1_delta_reg;
   reg signed [DELTA_W-1:0] p2_delta_reg;
@@ -291,8 +287,7 @@ module mto_tod #(
     end
   end
 
-  // ------------------------------------------------------------------
-  // Leading TOD, fraction first, ns one cycle later, seconds last
+  // Accumulate the leading TOD, fraction first, ns one cycle later, seconds last
 
   reg [FRAC_W-1:0] frac_reg;
   reg frac_carry_reg;
@@ -331,13 +326,13 @@ module mto_tod #(
       lead_gen_reg   <= {GEN_W{1'b0}};
       lead_jump_reg  <= 1'b0;
     end else begin
-      // Fraction
+      // Add the fraction
       frac_reg       <= frac_sum[FRAC_W-1:0];
       frac_carry_reg <= frac_sum[FRAC_W];
       frac_d1_reg    <= frac_reg[FRAC_W-1:FRAC_W-32];
       frac_d2_reg    <= frac_d1_reg;
 
-      // Nanoseconds with the wrap at one second
+      // Add ns, wrapping at one second
       if (!ns_down[31]) begin
         ns_reg      <= ns_down[NS_W-1:0];
         ns_up_reg   <= 1'b1;
@@ -353,15 +348,14 @@ module mto_tod #(
       end
       ns_d1_reg     <= ns_reg;
 
-      // Seconds
+      // Add the seconds
       sec_reg       <= sec_reg + sec_step;
       lead_gen_reg  <= p6_gen_reg;
       lead_jump_reg <= p6_jump_reg;
     end
   end
 
-  // ------------------------------------------------------------------
-  // Delay line to the current TOD and the history
+  // Delay to the current TOD and the history
 
   reg [NEAR_W-1:0] near_reg[1:LEAD_D];
   reg [FAR_W-1:0] far_reg[LEAD_D+1:HIST_D];
@@ -390,7 +384,7 @@ module mto_tod #(
     end
   end
 
-  // Pending step of each leading value, kept alongside the history
+  // Keep each pending step alongside the history
   always @(posedge clk) begin
     if (rst) begin
       for (i = 1; i <= HIST_D; i = i + 1) begin
@@ -414,8 +408,7 @@ module mto_tod #(
   assign tod_la_pstep = lead_pstep;
   assign hist_pstep   = pstep_line_reg[HIST_D];
 
-  // ------------------------------------------------------------------
-  // Residue bits 37:6 of (ns x 2^32 + frac) x 25, two cycles ahead
+  // Form residue bits 37:6 of (ns x 2^32 + frac) x 25, two cycles ahead
 
   reg  [37:0] res_sub_reg;
   reg  [37:0] res_part_reg;
@@ -442,8 +435,7 @@ module mto_tod #(
 
   assign tod_res = res_reg;
 
-  // ------------------------------------------------------------------
-  // PPS and periodic output
+  // Drive PPS and periodic output
 
   mto_tod_pulse u_pulse (
       .clk              (clk),

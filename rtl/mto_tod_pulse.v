@@ -30,8 +30,7 @@ module mto_tod_pulse (
   localparam [31:0] HALF_FRAC_CARRY = 32'hB851EB86;
   localparam signed [31:0] NS_PER_SEC_NEG = -32'sd1000000000;
 
-  // ------------------------------------------------------------------
-  // TOD + T/2
+  // Add half a period to the TOD
 
   reg         [SEC_W-1:0] half_sec_reg;
   reg         [   NS_W:0] half_ns_reg;
@@ -75,8 +74,7 @@ module mto_tod_pulse (
     end
   end
 
-  // ------------------------------------------------------------------
-  // PPS due time
+  // Track the PPS due time
 
   reg  [SEC_W-1:0] pps_due_reg;
   reg              pps_fire_reg;
@@ -101,8 +99,7 @@ module mto_tod_pulse (
     end
   end
 
-  // ------------------------------------------------------------------
-  // Periodic due time
+  // Track the periodic due time
 
   reg per_en_reg;
   reg per_armed_reg;
@@ -161,7 +158,7 @@ module mto_tod_pulse (
     end
   end
 
-  // Next due time, valid from the second cycle after each change
+  // Form the next due time, valid from the second cycle after each change
   always @(posedge clk) begin
     if (!per_sum_wrap[31]) begin
       per_next_sec_reg <= per_due_sec_reg + 1'b1;
@@ -172,8 +169,7 @@ module mto_tod_pulse (
     end
   end
 
-  // ------------------------------------------------------------------
-  // Pulse widths
+  // Time the pulse widths
 
   reg [23:0] pps_count_reg;
   reg pps_reg;

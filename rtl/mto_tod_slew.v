@@ -69,8 +69,7 @@ module mto_tod_slew #(
     end
   endfunction
 
-  // ------------------------------------------------------------------
-  // Limits
+  // Scale the slew limits
 
   wire [64:0] slew_cap = {33'd0, cfg_slew_max} << SLEW_SHIFT;
   wire [PCAP_W-1:0] pend_cap_shift = ({6'd0, cfg_slew_max} << PEND_UP) >> PEND_DOWN;
@@ -79,8 +78,7 @@ module mto_tod_slew #(
   wire [64:0] pend_cap_wide = {{(65 - PCAP_W) {1'b0}}, pend_cap};
   wire [PSHARE_W-1:0] pend_cap_share = {{(PSHARE_W - PCAP_W) {1'b0}}, pend_cap};
 
-  // ------------------------------------------------------------------
-  // Pending step remainder and share
+  // Drain the pending step
 
   reg signed [63:0] pend_reg;
   reg signed [63:0] pend_next;
@@ -135,8 +133,7 @@ module mto_tod_slew #(
     end
   end
 
-  // ------------------------------------------------------------------
-  // Loop slew, limited by the pending share of this cycle
+  // Slew the loop within what the pending share leaves
 
   reg signed [63:0] rem_reg;
   reg signed [63:0] rem_next;
@@ -149,7 +146,7 @@ module mto_tod_slew #(
     {(SHARE_W - 16 - PSHARE_W) {pshare_reg[PSHARE_W-1]}}, pshare_reg, 16'd0
   };
 
-  // rem - (C - M) and rem + (C - M)
+  // Test rem against the limit left, C - M
   wire [64:0] rem_less = split_add3(rem_wide, ~slew_cap, pmag_wide, 1'b1);
   wire [64:0] rem_more = split_add3(rem_wide, slew_cap, ~pmag_wide, 1'b1);
   wire [64:0] rem_sum = split_add(rem_wide, {slew_add[63], slew_add}, 1'b0);
@@ -158,7 +155,7 @@ module mto_tod_slew #(
   wire [SHARE_W:0] cap_left = {1'b0, slew_cap[SHARE_W-1:0]} - {1'b0, pmag_wide[SHARE_W-1:0]};
   wire cap_short = cap_left[SHARE_W];
 
-  // Loop share plus the pending share for each outcome
+  // Add loop and pending shares for each outcome
   wire [SHARE_W-1:0] total_up = slew_cap[SHARE_W-1:0] - {pmag_wide[SHARE_W-2:0], 1'b0};
   wire [SHARE_W-1:0] total_down = {pmag_wide[SHARE_W-2:0], 1'b0} - slew_cap[SHARE_W-1:0];
   wire [SHARE_W-1:0] total_mid = rem_reg[SHARE_W-1:0] + pshare_wide;
@@ -201,8 +198,7 @@ module mto_tod_slew #(
     end
   end
 
-  // ------------------------------------------------------------------
-  // Movement still to come after the leading value, four cycles on
+  // Sum the movement still due after the leading value, four cycles on
 
   reg [PSHARE_W-1:0] pshare_d1_reg;
   reg [PSHARE_W-1:0] pshare_d2_reg;
@@ -245,7 +241,7 @@ module mto_tod_slew #(
       window_high_reg <= 33'd0;
       lead_pstep_reg  <= {PSTEP_W{1'b0}};
     end else begin
-      // Shares formed but not yet in the TOD
+      // Delay the shares not yet in the TOD
       pshare_d1_reg <= pshare_reg;
       pshare_d2_reg <= pshare_d1_reg;
       pshare_d3_reg <= pshare_d2_reg;
@@ -253,17 +249,17 @@ module mto_tod_slew #(
       pair_old_reg <= pshare_d2_ext + pshare_d3_ext;
       pend_d1_reg <= pend_reg;
 
-      // Sum of the four
+      // Sum the four shares
       window_reg <= {pair_new_reg[PSHARE_W], pair_new_reg} + {pair_old_reg[PSHARE_W], pair_old_reg};
       pend_d2_reg <= pend_d1_reg;
 
-      // Low half with the carry
+      // Add the low half with the carry
       sum_low_reg <= sum_low[31:16];
       sum_carry_reg <= sum_low[32];
       pend_high_reg <= {pend_d2_reg[63], pend_d2_reg[63:32]};
       window_high_reg <= {window_ext[63], window_ext[63:32]};
 
-      // High half, floor to 2^-16 ns and saturate
+      // Add the high half, floor to 2^-16 ns and saturate
       if (sum_high[32] != sum_high[31]) begin
         lead_pstep_reg <= sum_high[32] ? PSTEP_MIN : PSTEP_MAX;
       end else begin
