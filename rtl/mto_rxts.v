@@ -282,7 +282,7 @@ module mto_rxts #(
   end
 
   // Cross items and results into the core domain. A write is dropped while
-  // its FIFO is not ready, which the checker allows only during a flush.
+  // its FIFO is not ready, which can happen only during a flush.
   wire              sfd_m_valid;
   wire [ITEM_W-1:0] sfd_m_data;
   wire              sfd_m_flush;

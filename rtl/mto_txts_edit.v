@@ -76,9 +76,7 @@ module mto_txts_edit (
     end
   end
 
-  // ---------------------------------------------------------------------
-  // Front: take the candidate and commit the edit at stage 0
-  // ---------------------------------------------------------------------
+  // Take the candidate and commit the edit at stage 0
 
   reg front_open_reg;
   reg front_cand_reg;
@@ -188,9 +186,7 @@ module mto_txts_edit (
 
   assign m_commit = commit_pulse_reg;
 
-  // ---------------------------------------------------------------------
-  // Stage EDIT: frame extent, CRC framing and field edits
-  // ---------------------------------------------------------------------
+  // Track extent, CRC framing and field edits at stage EDIT
 
   reg edit_open_reg;
   reg [POS_W-1:0] edit_pos_reg;
@@ -276,9 +272,7 @@ module mto_txts_edit (
     end
   endgenerate
 
-  // ---------------------------------------------------------------------
-  // Stages EDIT + 1 to FCS
-  // ---------------------------------------------------------------------
+  // Delay through stages EDIT + 1 to FCS
 
   reg [WORD_W*TAIL-1:0] tail_reg;
   reg [TAIL-1:0] fix_line_reg;
@@ -344,9 +338,7 @@ module mto_txts_edit (
       .m_crc  (new_crc)
   );
 
-  // ---------------------------------------------------------------------
-  // Stage FCS: fold the CRC change into the FCS octets
-  // ---------------------------------------------------------------------
+  // Fold the CRC change into the FCS octets at stage FCS
 
   // XORing the difference of the two CRCs keeps the syndrome of the frame,
   // so a frame with a bad FCS still leaves with a bad one.
