@@ -56,10 +56,6 @@ module mto_exch_gate (
   reg         mpd_ok_reg;
   reg  [63:0] mpd_f_reg;
   reg  [63:0] pred_reg;
-  reg         dly_seed_reg;
-  reg  [ 7:0] dly_count_reg;
-  reg         ofs_seed_reg;
-  reg  [ 7:0] ofs_count_reg;
 
   // Subtract the asymmetry or add the latest ms, low half
   wire        sync_in = s_valid && (s_kind == KIND_SYNC);
@@ -199,45 +195,25 @@ module mto_exch_gate (
   wire filt_lo_carry = !shift_valid && d_round;
   wire [32:0] filt_lo_sum = {1'b0, mpd_f_reg[31:0]} + {1'b0, filt_lo_step} + {32'd0, filt_lo_carry};
   wire dly_beyond = (cfg_dly_gate != 32'd0) && beyond_gate(e1_diff_reg, cfg_dly_gate);
-  wire [8:0] dly_count_inc = {1'b0, dly_count_reg} + 9'd1;
 
-  reg dly_seed_next;
-  reg [7:0] dly_count_next;
-  reg dly_take_seed;
-  reg dly_take_filt;
-  reg dly_reject;
-  reg dly_restart;
+  wire dly_take_seed;
+  wire dly_take_filt;
+  wire dly_reject;
+  wire dly_restart;
 
-  always @* begin
-    dly_seed_next  = dly_seed_reg;
-    dly_count_next = dly_count_reg;
-    dly_take_seed  = 1'b0;
-    dly_take_filt  = 1'b0;
-    dly_reject     = 1'b0;
-    dly_restart    = 1'b0;
-    if (e1_delay) begin
-      if (dly_seed_reg) begin
-        dly_take_seed  = 1'b1;
-        dly_seed_next  = 1'b0;
-        dly_count_next = 8'd0;
-      end else if (dly_beyond) begin
-        dly_reject     = 1'b1;
-        dly_count_next = dly_count_inc[7:0];
-        if (dly_count_inc >= {1'b0, cfg_reseed_cnt}) begin
-          dly_restart    = 1'b1;
-          dly_seed_next  = 1'b1;
-          dly_count_next = 8'd0;
-        end
-      end else begin
-        dly_take_filt  = 1'b1;
-        dly_count_next = 8'd0;
-      end
-    end
-    if (reseed) begin
-      dly_seed_next  = 1'b1;
-      dly_count_next = 8'd0;
-    end
-  end
+  mto_exch_outlier u_dly_outlier (
+      .clk         (clk),
+      .rst         (rst),
+      .clear       (clear),
+      .reseed      (reseed),
+      .reseed_cnt  (cfg_reseed_cnt),
+      .sample_valid(e1_delay),
+      .beyond      (dly_beyond),
+      .take_seed   (dly_take_seed),
+      .take_inside (dly_take_filt),
+      .reject      (dly_reject),
+      .restart     (dly_restart)
+  );
 
   // Compare the offset with the prediction, low half
   wire [32:0] q_lo_diff = {1'b0, e1_diff_reg[31:0]} + {1'b0, ~pred_reg[31:0]} + 33'd1;
@@ -261,8 +237,6 @@ module mto_exch_gate (
       e2_filt_reg     <= 1'b0;
       dly_outlier_reg <= 1'b0;
       dly_restart_reg <= 1'b0;
-      dly_seed_reg    <= 1'b1;
-      dly_count_reg   <= 8'd0;
       mpd_ok_reg      <= 1'b0;
     end else begin
       e2_valid_reg    <= e1_valid_reg;
@@ -270,8 +244,6 @@ module mto_exch_gate (
       e2_filt_reg     <= dly_take_filt;
       dly_outlier_reg <= dly_reject;
       dly_restart_reg <= dly_restart;
-      dly_seed_reg    <= dly_seed_next;
-      dly_count_reg   <= dly_count_next;
       if (dly_take_seed) begin
         mpd_ok_reg <= 1'b1;
       end
@@ -338,51 +310,35 @@ module mto_exch_gate (
   end
 
   // Gate the offset
-  wire       ofs_beyond = (cfg_ofs_gate != 32'd0) && beyond_gate(e3_q_reg, cfg_ofs_gate);
-  wire [8:0] ofs_count_inc = {1'b0, ofs_count_reg} + 9'd1;
+  wire ofs_beyond = (cfg_ofs_gate != 32'd0) && beyond_gate(e3_q_reg, cfg_ofs_gate);
 
-  reg        ofs_seed_next;
-  reg  [7:0] ofs_count_next;
-  reg        ofs_take;
-  reg        ofs_reject;
-  reg        ofs_restart;
+  wire ofs_take_seed;
+  wire ofs_take_inside;
+  wire ofs_reject;
+  wire ofs_restart;
 
-  always @* begin
-    ofs_seed_next  = ofs_seed_reg;
-    ofs_count_next = ofs_count_reg;
-    ofs_take       = 1'b0;
-    ofs_reject     = 1'b0;
-    ofs_restart    = 1'b0;
-    if (e3_valid_reg) begin
-      if (ofs_seed_reg) begin
-        ofs_take       = 1'b1;
-        ofs_seed_next  = 1'b0;
-        ofs_count_next = 8'd0;
-      end else if (ofs_beyond) begin
-        ofs_reject     = 1'b1;
-        ofs_count_next = ofs_count_inc[7:0];
-        if (ofs_count_inc >= {1'b0, cfg_reseed_cnt}) begin
-          ofs_restart    = 1'b1;
-          ofs_seed_next  = 1'b1;
-          ofs_count_next = 8'd0;
-        end
-      end else begin
-        ofs_take       = 1'b1;
-        ofs_count_next = 8'd0;
-      end
-    end
-    if (reseed) begin
-      ofs_seed_next  = 1'b1;
-      ofs_count_next = 8'd0;
-    end
-  end
+  mto_exch_outlier u_ofs_outlier (
+      .clk         (clk),
+      .rst         (rst),
+      .clear       (clear),
+      .reseed      (reseed),
+      .reseed_cnt  (cfg_reseed_cnt),
+      .sample_valid(e3_valid_reg),
+      .beyond      (ofs_beyond),
+      .take_seed   (ofs_take_seed),
+      .take_inside (ofs_take_inside),
+      .reject      (ofs_reject),
+      .restart     (ofs_restart)
+  );
 
-  reg        ofs_valid_reg;
-  reg [63:0] ofs_reg;
-  reg        ofs_outlier_reg;
-  reg        ofs_restart_reg;
-  reg        ofs_seen_reg;
-  reg [31:0] sts_mpd_reg;
+  wire        ofs_take = ofs_take_seed || ofs_take_inside;
+
+  reg         ofs_valid_reg;
+  reg  [63:0] ofs_reg;
+  reg         ofs_outlier_reg;
+  reg         ofs_restart_reg;
+  reg         ofs_seen_reg;
+  reg  [31:0] sts_mpd_reg;
 
   always @(posedge clk) begin
     if (rst || clear) begin
@@ -390,14 +346,10 @@ module mto_exch_gate (
       ofs_outlier_reg <= 1'b0;
       ofs_restart_reg <= 1'b0;
       ofs_seen_reg    <= 1'b0;
-      ofs_seed_reg    <= 1'b1;
-      ofs_count_reg   <= 8'd0;
     end else begin
       ofs_valid_reg   <= ofs_take;
       ofs_outlier_reg <= ofs_reject;
       ofs_restart_reg <= ofs_restart;
-      ofs_seed_reg    <= ofs_seed_next;
-      ofs_count_reg   <= ofs_count_next;
       if (ofs_take) begin
         ofs_seen_reg <= 1'b1;
       end
@@ -416,12 +368,12 @@ module mto_exch_gate (
   // An epoch counts only when no offset came out since the epoch before, as
   // the servo counts ofs_gap, so the flag drops at the epoch at which the
   // servo judges the same offsets lost.
-  reg        ofs_fresh_reg;
-  reg [15:0] ofs_age_reg;
-  reg        ofs_live_reg;
+  reg         ofs_fresh_reg;
+  reg  [15:0] ofs_age_reg;
+  reg         ofs_live_reg;
 
-  wire ofs_age_step = epoch && !ofs_fresh_reg && !ofs_valid_reg && !(&ofs_age_reg);
-  wire ofs_aged = (cfg_exch_timeout != 16'd0) && (ofs_age_reg >= cfg_exch_timeout);
+  wire        ofs_age_step = epoch && !ofs_fresh_reg && !ofs_valid_reg && !(&ofs_age_reg);
+  wire        ofs_aged = (cfg_exch_timeout != 16'd0) && (ofs_age_reg >= cfg_exch_timeout);
 
   always @(posedge clk) begin
     if (rst || clear) begin
