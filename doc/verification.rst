@@ -1131,6 +1131,15 @@ Test                       Stimulus and expected result
                            so the pending step drains across it over 13
                            epochs. One PPS must come, at the master's
                            second less the slave's TOD error at that time.
+``reconfig_ffw_limit``     ``ASYM[0]`` starts 0.25 ns above the fiber's
+                           asymmetry. Once locked, ``FFW_DMAX`` = 0x03000000
+                           is committed alone and, 10 epochs later, the
+                           right ``ASYM[0]``. The TOD then sits about 0.1
+                           cycle off the grid, and the alignment ramps the
+                           setpoint at ``ALIGN_MAX``, so the FFW must move
+                           by 1.9 ppm at a limited rate. The FFW limit
+                           checks below apply, and the slave ends on the
+                           master's time.
 =========================  ==================================================
 
 For the commit that meets a reference loss the specification gives this
@@ -1142,6 +1151,47 @@ move must already obey the new ``FFW_DMAX`` of 1 LSB. Likewise the
 lost at once because the offset gap counted before the commit already
 reaches 3, and the servo leaves holdover at the next epoch because the port
 is still usable.
+
+FFW rate limit
+^^^^^^^^^^^^^^
+
+The other tests keep ``FFW_DMAX`` at 7.6 ppm per epoch, so the limit is
+never reached while they are locked. ``reconfig_ffw_limit`` makes it bind.
+A setpoint ramp of ``ALIGN_MAX`` per epoch needs an FFW of ``ALIGN_MAX`` x
+2^(16-N) LSB, which is 2^29 LSB (1.91 ppm) at N = 10. Without a limit the
+loop starts that move with a step of ``FREQ_KP`` x ``ALIGN_MAX`` = 2^26 LSB
+(0.24 ppm), and its steps grow to about 0.3 ppm. The test commits three
+quarters of the first step, 0x03000000 (0.179 ppm). A model of the limited
+loop, with the integrator hold of the specification and 1 to 3 epochs of
+delay in the phase measurement, holds the step at the limit for 9 to 12
+epochs at the start of the ramp, and its phase error peaks at 35 to 44 ps.
+That is below ``UNLOCK_PH_THR`` (80 ps), so the lock must hold. Ten times the
+value is above every step of the ramp, and then no epoch is held.
+
+Once a limit has held ``I_f``, the FFW formula of the firmware checks no
+longer applies. This test therefore runs ``servo_model`` from the reference
+model in its place. The model is seeded at a locked epoch whose FFW moved by
+less than ``FFW_DMAX`` and lies inside ``FFW_MAX``, because there ``I_f`` is
+the FFW less gain(``FREQ_KP``, e). At each later epoch it is stepped with the
+reported e, given as a phase input of sp - e, and with the gains and limits
+in force at that epoch.
+
+================  ==========================================================
+Check             Pass criterion
+================  ==========================================================
+FFW               Equal to the model's, to the LSB, in every epoch from the
+                  seed to the end of the run, the held epochs included
+FFW step          The change of the FFW read back between two epochs is at
+                  most the ``FFW_DMAX`` in force, in every epoch from the
+                  seed on
+Limit reached     The model's ``hit_ffw_dmax`` is set in at least 5 of the
+                  30 epochs from the epoch that applies the ``ASYM[0]``
+                  change
+Model followed    Every epoch from the seed on is read and phase-locked. The
+                  first that is not stops the model and fails the test.
+Lock              ``locked`` in every epoch from the seed on, and
+                  ``IRQ_STATUS.unlock`` clear at the end
+================  ==========================================================
 
 Results
 ^^^^^^^
@@ -1168,6 +1218,7 @@ Test                      Simulated  Wall   TOD move  FFW     Settle  Error
 ``reconfig_refused``      496        10     0.034     0.170   0       0.6
 ``reconfig_commit_loss``  514        11     0.034     0.333   0       4.6
 ``reconfig_rollover``     583        15     8.012     0.424   35.8    -2.7
+``reconfig_ffw_limit``    664        76     0.251     0.242   2.3     -5.3
 ========================  =========  =====  ========  ======  ======  =====
 
 A pending step drains at Cp, half of the slew limit, so the steps of 64 ns
@@ -1176,6 +1227,14 @@ commit that meets the link loss the FFW moved by exactly 1 LSB per epoch in
 holdover, the new ``FFW_DMAX``. In ``reconfig_rollover`` the PPS came 58.87 ns before the
 master's second while the slave's TOD was 58.78 ns ahead, so the pulse
 followed the drained TOD across the boundary.
+
+In ``reconfig_ffw_limit`` the 0.242 ppm step came before the tight limit, and
+from its commit on no step exceeded 0.179 ppm. The model held the FFW at the
+limit in 11 epochs in a row from the second epoch after the ``ASYM[0]``
+commit, as the loop model predicts, while the phase error rose to 44.9 ps.
+The FFW moved by 2.36 ppm in all, and on its way back it was held in 11 more
+epochs. None was held in the 10 epochs between the two commits. Every one of
+the 196 phase-locked FFWs equalled the model, and the lock held throughout.
 
 Reference loss tests
 ~~~~~~~~~~~~~~~~~~~~

@@ -111,6 +111,18 @@
   int rc_pstep_rate_bad = 0;
   longint rc_pstep_rate_worst = 0;
 
+  // Servo model fed with the reported phase errors
+  mto_model_pkg::servo_model rc_model;
+  mto_model_pkg::servo_cfg_t rc_model_cfg;
+  mto_model_pkg::servo_cfg_t rc_model_next;
+  bit rc_model_want = 0;
+  bit rc_model_on = 0;
+  int rc_model_lost = 0;
+  longint rc_model_hits[$];
+  int rc_step_checked = 0;
+  int rc_step_bad = 0;
+  longint rc_step_worst = 0;
+
   // Offsets as the firmware sees them
   longint rc_ofs_fs[$];
   longint rc_ofs_val[$];
@@ -184,6 +196,96 @@
 
   function automatic longint rc_epoch_cycle(longint index);
     return rc_e0 + index * RC_EPOCH;
+  endfunction
+
+  // Follow the frequency loop with the servo model
+  function automatic void rc_model_judge(longint k);
+    rc_epoch_t e, p;
+    mto_model_pkg::servo_cfg_t c;
+    mto_model_pkg::servo_port_t port;
+    mto_model_pkg::servo_in_t in;
+    mto_model_pkg::servo_out_t o;
+    bit locked, prev_ok, prev_locked;
+    longint step;
+
+    e = rc_ep[k];
+    p = '{default: 0};
+    locked = e.sts[2:0] == 3'd2 && e.sts[4];
+    prev_ok = rc_ep.exists(k - 1) && rc_ep[k-1].post_ok;
+    if (prev_ok) p = rc_ep[k-1];
+    prev_locked = prev_ok && p.sts[2:0] == 3'd2 && p.sts[4];
+    c = rc_model_cfg;
+    c.freq_kp = 23'(rc_active.freq_kp);
+    c.freq_ki = 23'(rc_active.freq_ki);
+
+    // Seed only from an update that neither limit touched, because only then is I_f the FFW less
+    // the proportional term
+    if (!rc_model_on) begin
+      if (!locked || !prev_locked || rc_abs(e.ffw - p.ffw) >= longint'(c.ffw_dmax) ||
+          rc_abs(e.ffw) >= longint'(c.ffw_max) * 256)
+        return;
+      rc_model = new(DDMTD_LOG2N);
+      rc_model.state = mto_model_pkg::ST_PLL;
+      rc_model.ffw = 40'(e.ffw);
+      rc_model.i_f = 64'(e.ffw - longint'(mto_model_pkg::gain(c.freq_kp, e.phase_err)));
+      rc_model.e_p = 32'(e.phase_err);
+      rc_model.kp_p = c.freq_kp;
+      rc_model_on = 1;
+      note($sformatf("epoch %0d: servo model seeded with FFW %0d and I_f %0d", k, e.ffw,
+                     rc_model.i_f));
+      return;
+    end
+
+    // Stop at the first epoch the model cannot follow
+    if (!locked || !prev_ok) begin
+      rc_model_lost++;
+      rc_model_on = 0;
+      note($sformatf("epoch %0d: servo model stopped, %s (SERVO_STS 0x%08x)", k,
+                     prev_ok ? "no phase-locked update" : "epoch before not read", e.sts));
+      return;
+    end
+
+    // Give the model the phase that yields the reported e, since the firmware cannot see ph
+    port.ph = rc_model.sp - 32'(e.phase_err);
+    port.ph_ok = 1;
+    port.link = 1;
+    port.stopped = 0;
+    port.in_range = 1;
+    port.fdet_new = 0;
+    port.fdet = 0;
+    port.ph_sample = 1;
+    foreach (in.port[i]) in.port[i] = port;
+    in.ref_old = 0;
+    in.ref_new = 0;
+    in.handover = 0;
+    in.res = 0;
+    in.ofs_new = 0;
+    in.ofs = 0;
+    o = rc_model.step(in, c);
+
+    // Compare the FFW and its step
+    step = e.ffw - p.ffw;
+    if (longint'(o.ffw) == e.ffw) begin
+      rc_ffw_model_ok++;
+    end else begin
+      rc_ffw_model_bad++;
+      if (rc_ffw_model_bad <= 5)
+        note($sformatf("epoch %0d: FFW %0d, model %0d from e %0d (FFW_DMAX %0d, clamp %0d)", k,
+                       e.ffw, o.ffw, e.phase_err, c.ffw_dmax, rc_model.hit_ffw_dmax));
+    end
+    rc_step_checked++;
+    if (rc_abs(step) > rc_step_worst) rc_step_worst = rc_abs(step);
+    if (rc_abs(step) > longint'(c.ffw_dmax)) begin
+      rc_step_bad++;
+      if (rc_step_bad <= 5)
+        note($sformatf("epoch %0d: FFW step %0d LSB beyond FFW_DMAX %0d", k, step, c.ffw_dmax));
+    end
+    if (rc_model.hit_ffw_dmax) begin
+      rc_model_hits.push_back(k);
+      note($sformatf("epoch %0d: FFW step %0d LSB held at FFW_DMAX, phase error %.2f ps%s", k, step,
+                     real'(e.phase_err) * 2560.0 / 4294967296.0,
+                     rc_model.held_i_f ? ", I_f held" : ""));
+    end
   endfunction
 
   // Pending step drained per cycle, in 2^-32 ns
@@ -539,6 +641,7 @@
       if (rc_ep.exists(j) && rc_ep[j].post_ok) begin
         if (e.gen == rc_ep[j].gen + 1 && rc_commit_pending) begin
           rc_active = rc_pending;
+          rc_model_cfg = rc_model_next;
           rc_commit_pending = 0;
           rc_applied_epoch = j == k - 1 ? k : -2;
         end
@@ -564,7 +667,7 @@
         pred = p.ffw + longint'(mto_model_pkg::gain(23'(rc_active.freq_kp), e.phase_err)) -
             longint'(mto_model_pkg::gain(23'(rc_active.freq_kp), p.phase_err)) +
             longint'(mto_model_pkg::gain(23'(rc_active.freq_ki), e.phase_err));
-        if (rc_abs(pred - p.ffw) < rc_lim.ffw_dmax) begin
+        if (!rc_model_on && rc_abs(pred - p.ffw) < rc_lim.ffw_dmax) begin
           if (pred == e.ffw) begin
             rc_ffw_model_ok++;
           end else begin
@@ -626,6 +729,8 @@
         end
       end
     end
+
+    if (rc_model_want) rc_model_judge(k);
 
     if (rc_watch_lock && !locked) begin
       rc_lock_drops++;
@@ -1581,6 +1686,87 @@
     rc_expect_irq("re-trim across the second", RC_IRQ_APPLIED, RC_IRQ_UNLOCK);
   endtask
 
+  // Tight FFW_DMAX while the alignment ramps the frequency after an ASYM change
+  localparam longint RC_LIMIT_DMAX = 64'h0300_0000;
+  localparam longint RC_LIMIT_ASYM = 64'h4000;
+  localparam int RC_LIMIT_WINDOW = 30;
+  localparam int RC_LIMIT_MIN_HITS = 5;
+
+  task automatic rc_test_ffw_limit();
+    rc_limits_t l;
+    longint applied, start_fs, n_quiet, worst_e, ffw_low, ffw_high;
+    int hits;
+    rc_epoch_t e;
+
+    rc_epochs(4);
+    rc_expect_tod_error("with ASYM 0.25 ns above the fiber's asymmetry", 250.0, 100.0);
+    rq_wr(A_IRQ_STATUS, 32'h0000_FFFF);
+    rc_watch_lock = 1;
+
+    // Seed the model from the loop as it runs now
+    rc_model_want = 1;
+    rc_epochs(4);
+    check(rc_model_on, "servo model seeded from an epoch without a limit");
+    if (!rc_model_on) return;
+
+    // Commit the tight limit alone
+    note($sformatf("FFW_DMAX to 0x%08x (%.4f ppm per epoch)", RC_LIMIT_DMAX,
+                   real'(RC_LIMIT_DMAX) * 2.0 ** (-48) * 1.0e6));
+    l = rc_lim;
+    l.ffw_dmax = RC_LIMIT_DMAX;
+    rc_set_limits(l);
+    rc_model_next.ffw_dmax = 32'(RC_LIMIT_DMAX);
+    rq_wr(A_FFW_DMAX, 32'(RC_LIMIT_DMAX));
+    rc_commit(0, rc_active, applied);
+    n_quiet = rc_model_hits.size();
+    rc_epochs(10);
+    note($sformatf("%0d epochs held at FFW_DMAX in the 10 epochs before the ASYM change",
+                   rc_model_hits.size() - n_quiet));
+
+    // Correct ASYM, which leaves the TOD 0.25 ns off the grid for the alignment to ramp away
+    rq_wr(A_IRQ_STATUS, 32'h0000_FFFF);
+    rq_wr(A_ASYM0, 32'(rc_asym0()));
+    start_fs = $time;
+    rc_commit(0, rc_active, applied);
+    if (applied < 0) return;
+    rc_follow_pstep("ASYM change", applied, rc_pstep_of(0, 0, -RC_LIMIT_ASYM));
+    while (rc_last_k < applied + RC_LIMIT_WINDOW) rc_epochs(1);
+
+    // Count the epochs held at the limit and look at the ramp
+    hits = 0;
+    foreach (rc_model_hits[i])
+      if (rc_model_hits[i] >= applied && rc_model_hits[i] < applied + RC_LIMIT_WINDOW) hits++;
+    worst_e = 0;
+    ffw_low = rc_ep[applied].ffw;
+    ffw_high = ffw_low;
+    for (longint k = applied; k < applied + RC_LIMIT_WINDOW; k++) begin
+      if (!rc_ep.exists(k) || !rc_ep[k].post_ok) continue;
+      e = rc_ep[k];
+      worst_e = rc_max(worst_e, rc_abs(e.phase_err));
+      if (e.ffw < ffw_low) ffw_low = e.ffw;
+      if (e.ffw > ffw_high) ffw_high = e.ffw;
+    end
+    note($sformatf("ramp: FFW from %.4f to %.4f ppm, phase error up to %.2f ps",
+                   real'(ffw_low) * 2.0 ** (-48) * 1.0e6, real'(ffw_high) * 2.0 ** (-48) * 1.0e6,
+                   real'(worst_e) * 2560.0 / 4294967296.0));
+    check(hits >= RC_LIMIT_MIN_HITS, $sformatf(
+          "model held the FFW at FFW_DMAX in %0d of the %0d epochs from the ASYM change, at least %0d needed",
+          hits, RC_LIMIT_WINDOW, RC_LIMIT_MIN_HITS));
+
+    rc_judge_offsets("ASYM change", start_fs, 60 * RC_US, RC_LIMIT_ASYM);
+    rc_wait_aligned("after the ASYM change", 400 * RC_US);
+    rc_measure("after the ASYM change", 40);
+    rc_expect_irq("ASYM change", RC_IRQ_APPLIED, RC_IRQ_UNLOCK);
+
+    // Judge the loop under the limit
+    check(rc_model_on && rc_model_lost == 0, $sformatf(
+          "servo model followed every epoch from the seed to the end (%0d stops)", rc_model_lost));
+    check(rc_step_checked > 100 && rc_step_bad == 0, $sformatf(
+          "FFW read back moved by at most FFW_DMAX in each of %0d epochs (worst %0d LSB, %0d beyond)",
+          rc_step_checked, rc_step_worst, rc_step_bad));
+    note($sformatf("%0d epochs held at FFW_DMAX in the whole run", rc_model_hits.size()));
+  endtask
+
   // Set the registers that a test starts from and the reads it needs
   function automatic void rc_plan();
     case (cfg.test)
@@ -1605,6 +1791,10 @@
         rc_setup(A_RX_LAT0, rc_rx_lat0() + 13421773);
         rc_read_pstep = 1;
       end
+      "reconfig_ffw_limit": begin
+        rc_setup(A_ASYM0, rc_asym0() + RC_LIMIT_ASYM);
+        rc_read_pstep = 1;
+      end
       default: ;
     endcase
   endfunction
@@ -1621,6 +1811,11 @@
     rc_lim.align_max = 64'h0080_0000;
     rc_lim.ffw_dmax = 64'h8000_0000;
     rc_lim_prev = rc_lim;
+    rc_model_cfg = '{default: 0};
+    rc_model_cfg.servo_en = 1;
+    rc_model_cfg.ffw_max = 32'h0D1B_7176;
+    rc_model_cfg.ffw_dmax = 32'(rc_lim.ffw_dmax);
+    rc_model_next = rc_model_cfg;
     rc_plan();
     rc_trace = $test$plusargs("RC_TRACE");
     foreach (rc_setup_addr[i]) wr(rc_setup_addr[i], rc_setup_data[i]);
@@ -1660,7 +1855,7 @@
                                       real'($time - servo_on_fs) * 1.0e-9));
     case (cfg.test)
       "reconfig_gain", "reconfig_asym", "reconfig_rx_lat", "reconfig_tx_lat", "reconfig_switchover",
-          "reconfig_refused", "reconfig_commit_loss", "reconfig_rollover":
+          "reconfig_refused", "reconfig_commit_loss", "reconfig_rollover", "reconfig_ffw_limit":
       begin
         rc_changing = 1;
         rc_started  = 1;
@@ -1732,6 +1927,14 @@
     wait (rc_started);
     if (cfg.test == "reconfig_rollover") begin
       rc_test_rollover();
+      rc_test_done = 1;
+    end
+  end
+
+  initial begin
+    wait (rc_started);
+    if (cfg.test == "reconfig_ffw_limit") begin
+      rc_test_ffw_limit();
       rc_test_done = 1;
     end
   end

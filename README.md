@@ -106,7 +106,7 @@ before the counter banks of `mto_regs_cnt` were merged into one loop.
 | Edited frames decoded by tshark against the model | all fields | 2,547 frames, 0 mismatches | `pcap-check` |
 | Records of a random malformed TX stream (runts, lost terminates, back-to-back SOFs, error characters) | each record its own frame's TOD | 4,000 frames, every record correct, counters balanced | `unit-txts` |
 | Record conservation at line rate, bursts on every port in both directions | exactly one record each | P = 1 / D = 8: 20 of 20 per direction; P = 8 / D = 64: 68 of 68 per port and direction; overflow drops exactly as predicted (13 at D = 8, 69 at D = 64) | `top-linerate_p1_n10_d8`, `top-linerate_p8_n10_d64`, `top-linerate_overflow_p1_n10_d8`, `top-linerate_overflow_p8_n16_d64` (L) |
-| Reconfiguration while locked: gain, asymmetry, RX and TX latency, switchover, refused commit, commit at a reference loss, rollover during a slew | no TOD step, at most `SLEW_MAX` per epoch, FFW within `FFW_DMAX` | largest TOD move 8.01 ns per epoch against a 16.01 ns bound, every phase-locked FFW equal to the model, TOD within 5 ps of the plant after settling | `top-reconfig_*` |
+| Reconfiguration while locked: gain, asymmetry, RX and TX latency, switchover, refused commit, commit at a reference loss, rollover during a slew, FFW rate limit reached | no TOD step, at most `SLEW_MAX` per epoch, FFW within `FFW_DMAX` | largest TOD move 8.01 ns per epoch against a 16.01 ns bound, every phase-locked FFW equal to the model, TOD within 5 ps of the plant after settling | `top-reconfig_*` |
 | Loss of the reference per cause (link, stopped RX clock, frequency out of range, missing phase samples, exchange timeout) | holdover at the rule's epoch, FFW held, clean return | every holdover at the epoch of the rule, held FFW equal to the average, trim frozen, relock and realign within 100 us | `top-loss_*` |
 | Exchange faults from the master (ten kinds) | counted, interrupt raised, lock held | every count and interrupt as the model expects, TOD peak 6.0 ps, FFW steps at most 0.34 of the limit | `top-exch_faults_2step` |
 | Delay_Reqs at more than twice the round-trip rate, answers late and lost | lock held, table counts as the model | 135 Delay_Reqs, 11 evictions and 1 expiry as expected, lock and alignment held | `top-dreq_rate_2step` |
@@ -131,7 +131,7 @@ Tests listed in `dv/tests/known_fail.txt` run in CI without failing it.
 | Alignment time at N = 16 | Alignment moves the setpoint by at most `ALIGN_MAX` per epoch, and the unlock rule of the user guide keeps that at 5 ps with the testbench's gains, so a residue near half a cycle takes 256 epochs, 43 ms at N = 16. From +20 ppm the two-step run aligned 64.8 ms after the enable. The one-step run from +20 ppm locked in 14.9 ms, but no run of it has reached the alignment (the 60 ms run ended first, and its 90 ms rerun did not fit in the time available). |
 | Ports in the no-beat band | A port whose frequency is within about 2^-N/4 of the helper clock (d near -2^-N) has no beat, so its records are flagged coarse. |
 | Gray copy minimum delay | The SDC bound on the Gray counter copies fails by 29.8 ps at the fast corner before clock tree synthesis (`make synth`). It needs hold repair in layout, which has not been run. |
-| Reconfiguration tests at the top level | The `top-reconfig_*` tests keep `FFW_DMAX` at 7.6 ppm per epoch, far above the largest change they see (0.57 ppm), so their per-epoch FFW limit check can hardly fail. The exact match of every phase-locked FFW with the reference model is the binding check. `top-reconfig_tx_lat` changes the plant's TX PHY before the commit, and lock is lost while the time loop takes that up, so lock is watched only from the commit on. |
+| Reconfiguration tests at the top level | Except for `top-reconfig_ffw_limit`, the `top-reconfig_*` tests keep `FFW_DMAX` at 7.6 ppm per epoch, far above the largest change they see (0.57 ppm), so their per-epoch FFW limit check can hardly fail. The exact match of every phase-locked FFW with the reference model is the binding check. `top-reconfig_ffw_limit` commits 0.179 ppm per epoch, and the FFW is held at that limit in 22 locked epochs, each equal to the reference model. `top-reconfig_tx_lat` changes the plant's TX PHY before the commit, and lock is lost while the time loop takes that up, so lock is watched only from the commit on. |
 | Switchover range | An offset difference beyond about 2.1 s between the two references saturates the pending step of a switchover. Firmware steps the TOD for such differences. |
 | Not run | `make pnr`, coverage and formal targets. `top-lock_p20_1step_p1_n16_d8` and `top-lock_p20_2step_p8_n16_d64`, `top-linerate_p1_n16_d8` and `top-linerate_p8_n16_d64` at their 90 ms length (an 8-port N = 16 run simulates about 8 us per second). `top-acq_p150_2step` (a known failure) was not rerun on this release. |
 | Macro read data | `mto_sync_fifo` relies on the fakeregfile read data holding while the read enable is low. The Liberty file does not say so. |
