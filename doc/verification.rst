@@ -1236,6 +1236,12 @@ The FFW moved by 2.36 ppm in all, and on its way back it was held in 11 more
 epochs. None was held in the 10 epochs between the two commits. Every one of
 the 196 phase-locked FFWs equalled the model, and the lock held throughout.
 
+Two copies of the testbench show that these checks can fail. With ten times
+the committed ``FFW_DMAX`` (0x1E000000) the run fails the limit-reached check
+alone, with no epoch held and steps of up to 0.365 ppm. With the step bound
+one LSB below the committed value it fails the step check alone, in the 22
+held epochs.
+
 Reference loss tests
 ~~~~~~~~~~~~~~~~~~~~
 
