@@ -877,6 +877,7 @@
     brng  = new(longint'(cfg.seed) * 64'd31 + 64'd17);
 
     // Start the loops with the PHY latencies on every port
+    commit_serves = 1;
     configure(DDMTD_LOG2N);
     for (int p = 1; p < P; p++) begin
       wr(A_RX_LAT0 + 12'(16 * p), 32'(cfg.rx_phy_fs * 65536 / FS_PER_NS));

@@ -590,9 +590,9 @@ module tb_top #(
     end
   endtask
 
-  // Commit the shadow bank and wait until it is applied. The lock tests serve
-  // the FIFOs while they wait, because at N = 16 two epochs hold more Syncs
-  // than an 8-entry FIFO.
+  // Commit the shadow bank and wait until it is applied. The lock and burst
+  // tests serve the FIFOs while they wait, because at N = 16 two epochs hold
+  // more Syncs than an 8-entry FIFO.
   bit commit_serves = 0;
 
   task automatic commit(bit with_step);
