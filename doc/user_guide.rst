@@ -581,7 +581,8 @@ these targets.
 ====================  ========================================================
 Target                What it runs
 ====================  ========================================================
-``make lint``         Verilator and slang on three builds
+``make lint``         Verilator and slang on three builds, then the Verible
+                      format and 100-column check of the RTL
 ``make test``         Every unit testbench and the tests of
                       ``dv/tests/ci_tests.txt``
 ``make unit-<name>``  One unit testbench, log in ``build/unit_<name>/run.log``

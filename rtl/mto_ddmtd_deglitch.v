@@ -116,7 +116,8 @@ module mto_ddmtd_deglitch #(
 
   // Measure spread modulo 2^N - 1
   wire [LOG2N:0] spread_raw = {1'b0, last_reg} - {1'b0, first_reg};
-  wire [LOG2N-1:0] spread     = spread_raw[LOG2N] ? spread_raw[LOG2N-1:0] - 1'b1 : spread_raw[LOG2N-1:0];
+  wire [LOG2N-1:0] spread     = spread_raw[LOG2N] ? spread_raw[LOG2N-1:0] - 1'b1 :
+      spread_raw[LOG2N-1:0];
 
   reg mean_valid_reg;
   reg [LOG2N-1:0] spread_reg;
@@ -136,7 +137,8 @@ module mto_ddmtd_deglitch #(
 
   // Take mean of first and last transitions, in half helper cycles
   wire [LOG2N+1:0] mean_sum = {1'b0, first2_reg} + {2'b00, spread_reg};
-  wire [LOG2N:0]   mean_mod = (mean_sum >= MOD2) ? mean_sum[LOG2N:0] - MOD2[LOG2N:0] : mean_sum[LOG2N:0];
+  wire [LOG2N:0]   mean_mod = (mean_sum >= MOD2) ? mean_sum[LOG2N:0] - MOD2[LOG2N:0] :
+      mean_sum[LOG2N:0];
 
   reg edge_valid_reg;
   reg [LOG2N:0] edge_tag_reg;

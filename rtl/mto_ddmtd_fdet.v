@@ -143,7 +143,8 @@ module mto_ddmtd_fdet #(
   end
 
   // Scale the window count to d x 2^40, saturated
-  wire [WIDE_DEV_W-1:0] dev_wide = {{(36 - LOG2N) {verdict_dev_reg[DEV_W-1]}}, verdict_dev_reg} << (36 - LOG2N);
+  wire [WIDE_DEV_W-1:0] dev_wide = {{(36 - LOG2N) {verdict_dev_reg[DEV_W-1]}}, verdict_dev_reg} <<
+      (36 - LOG2N);
   wire dev_neg = verdict_dev_reg[DEV_W-1];
   wire dev_big = dev_neg ? !(&dev_wide[WIDE_DEV_W-1:31]) : |dev_wide[WIDE_DEV_W-1:31];
   wire [31:0] fdet_count = !dev_big ? dev_wide[31:0] : dev_neg ? 32'h8000_0000 : 32'h7FFF_FFFF;

@@ -87,7 +87,8 @@ module mto_exch_diff (
   end
 
   // Subtract high seconds, apply the fraction borrow
-  wire [24:0] sec_hi_diff = {1'b0, s1_a_sec_hi_reg} - {1'b0, s1_b_sec_hi_reg} - {24'd0, s1_sec_borrow_reg};
+  wire [24:0] sec_hi_diff = {1'b0, s1_a_sec_hi_reg} - {1'b0, s1_b_sec_hi_reg} -
+      {24'd0, s1_sec_borrow_reg};
   wire [33:0] ns_adj = {s1_ns_diff_reg[32], s1_ns_diff_reg} - {33'd0, s1_frac_borrow_reg};
   wire [31:0] corr_hi_sum = s1_corr_sum_hi_reg + s1_corr_carry_hi_reg + {31'd0, s1_corr_lo_reg[32]};
 
@@ -195,7 +196,8 @@ module mto_exch_diff (
   end
 
   // Subtract the correction, high half
-  wire [31:0] x_hi_diff = {{13{s4_d_hi_reg[18]}}, s4_d_hi_reg} - s4_corr_hi_reg - {31'd0, s4_borrow_reg};
+  wire [31:0] x_hi_diff = {{13{s4_d_hi_reg[18]}}, s4_d_hi_reg} - s4_corr_hi_reg -
+      {31'd0, s4_borrow_reg};
 
   reg s5_valid_reg;
   reg s5_kind_reg;

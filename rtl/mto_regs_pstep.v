@@ -139,7 +139,7 @@ module mto_regs_pstep #(
   wire qualified;
   wire use_offsets;
 
-  reg new_ph_ok;
+  reg  new_ph_ok;
 
   // Require a valid phase on the new port, because the servo rebases on it
   always @* begin

@@ -411,7 +411,7 @@ module mto_servo #(
 
   // The new FFW lies between ffw and ffw_lim, so the low bits of the sum are exact
   wire [FFW_W-1:0]        ffw_new_sum  = ffw_reg +
-                                         {{(FFW_W-STEP_W){ffw_step_lim_reg[STEP_W-1]}}, ffw_step_lim_reg};
+      {{(FFW_W-STEP_W){ffw_step_lim_reg[STEP_W-1]}}, ffw_step_lim_reg};
   wire signed [64:0] ffw_new_ext = {{(65 - FFW_W) {ffw_new_reg[FFW_W-1]}}, ffw_new_reg};
   wire ki_pos = !gain_ki_reg[63] && (gain_ki_reg != 64'd0);
   wire ki_neg = gain_ki_reg[63];
@@ -541,7 +541,7 @@ module mto_servo #(
       rebase_reg <= smp_ph_new + prop_err_reg - setpoint_reg;
     end
     setpoint_base_reg <= setpoint_reg + rebase_reg;
-    setpoint_new_reg <= setpoint_base_reg + (align_update ? align_reg : 32'd0);
+    setpoint_new_reg  <= setpoint_base_reg + (align_update ? align_reg : 32'd0);
   end
 
   // Track lock and holdover values

@@ -84,7 +84,8 @@ module mto_servo_mul (
   reg signed [ACC_W-1:0] acc_reg;
   reg [PROD_W-1:0] prod_reg;
 
-  wire signed [ACC_W-1:0]  acc_carry = (pp_chunk_reg == 2'd0) ? {ACC_W{1'b0}} : (acc_reg >>> CHUNK_W);
+  wire signed [ACC_W-1:0]  acc_carry = (pp_chunk_reg == 2'd0) ? {ACC_W{1'b0}} :
+      (acc_reg >>> CHUNK_W);
   wire signed [ACC_W-1:0] acc_next = acc_carry + {{(ACC_W - PP_W) {pp_reg[PP_W-1]}}, pp_reg};
 
   always @(posedge clk) begin

@@ -147,19 +147,19 @@ module mto_servo_ref #(
   wire switch_now = pll_mode && (handover_reg || commit_handover);
   wire [PORT_W-1:0] judge_port = switch_now ? ref_port : smp_port_reg;
 
-  assign smp_ph       = smp_ph_reg[PH_W*smp_port_reg+:PH_W];
-  assign smp_ph_new   = smp_ph_reg[PH_W*ref_port+:PH_W];
-  assign smp_ph_ok    = smp_ph_ok_reg[judge_port];
+  assign smp_ph        = smp_ph_reg[PH_W*smp_port_reg+:PH_W];
+  assign smp_ph_new    = smp_ph_reg[PH_W*ref_port+:PH_W];
+  assign smp_ph_ok     = smp_ph_ok_reg[judge_port];
   assign smp_ph_ok_old = smp_ph_ok_reg[smp_port_reg];
-  assign smp_ref_ok   = smp_usable_reg[judge_port];
-  assign smp_link_ok  = smp_linked_reg[judge_port];
-  assign smp_res      = smp_res_reg;
-  assign smp_fdet     = smp_fdet_reg;
-  assign smp_fdet_new = smp_fdet_new_reg;
-  assign smp_ofs      = smp_ofs_reg;
-  assign smp_ofs_new  = smp_ofs_new_reg;
-  assign ref_change   = cfg_ref_port != smp_port_cfg_reg;
-  assign switchover   = switch_now;
+  assign smp_ref_ok    = smp_usable_reg[judge_port];
+  assign smp_link_ok   = smp_linked_reg[judge_port];
+  assign smp_res       = smp_res_reg;
+  assign smp_fdet      = smp_fdet_reg;
+  assign smp_fdet_new  = smp_fdet_new_reg;
+  assign smp_ofs       = smp_ofs_reg;
+  assign smp_ofs_new   = smp_ofs_new_reg;
+  assign ref_change    = cfg_ref_port != smp_port_cfg_reg;
+  assign switchover    = switch_now;
 
   // Count gaps and judge reference loss
 

@@ -73,8 +73,8 @@ module mto_tod_slew #(
 
   wire [64:0] slew_cap = {33'd0, cfg_slew_max} << SLEW_SHIFT;
   wire [PCAP_W-1:0] pend_cap_shift = ({6'd0, cfg_slew_max} << PEND_UP) >> PEND_DOWN;
-  wire [  PCAP_W-1:0] pend_cap = (pend_cap_shift == {PCAP_W{1'b0}}) ? {{(PCAP_W - 1) {1'b0}}, 1'b1} :
-                                                                      pend_cap_shift;
+  wire [  PCAP_W-1:0] pend_cap = (pend_cap_shift == {PCAP_W{1'b0}}) ?
+      {{(PCAP_W - 1) {1'b0}}, 1'b1} : pend_cap_shift;
   wire [64:0] pend_cap_wide = {{(65 - PCAP_W) {1'b0}}, pend_cap};
   wire [PSHARE_W-1:0] pend_cap_share = {{(PSHARE_W - PCAP_W) {1'b0}}, pend_cap};
 

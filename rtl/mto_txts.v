@@ -114,7 +114,8 @@ module mto_txts #(
   reg [`MTO_PSTEP_W-1:0] cap_pstep_reg;
   reg [`MTO_GEN_W-1:0] cap_cfg_gen_reg;
   reg [OFS_W-1:0] cap_ofs_reg;
-  wire [OFS_W-1:0] cap_ofs_next = {1'b0, cfg_tx_lat} + ((sof_lane == 3'd4) ? LANE4_OFS : {OFS_W{1'b0}});
+  wire [OFS_W-1:0] cap_ofs_next = {1'b0, cfg_tx_lat} +
+      ((sof_lane == 3'd4) ? LANE4_OFS : {OFS_W{1'b0}});
 
   always @(posedge clk) begin
     if (rst) begin

@@ -198,7 +198,8 @@ module mto_txts_edit (
   wire next_end = (word_next[67:64] != 4'd0);
   wire [2:0] next_end_lane = first_lane({4'd0, word_next[67:64]});
   wire [POS_W-1:0] edit_pos = sof_edit ? (lane4_edit ? POS_LANE4 : {POS_W{1'b0}}) : edit_pos_reg;
-  wire [POS_W-1:0] edit_pos_next = (edit_pos[POS_W-1] || !edit_pos[10]) ? edit_pos + POS_WORD : edit_pos;
+  wire [POS_W-1:0] edit_pos_next = (edit_pos[POS_W-1] || !edit_pos[10]) ? edit_pos + POS_WORD :
+      edit_pos;
 
   // Feed the CRCs up to the word that holds the first FCS octet
   wire crc_valid = edit_active && !(edit_end && !edit_end_lane[2]);

@@ -216,7 +216,8 @@ module mto_ptp_parser (
       tag1_reg <= tag1_now;
       tag2_reg <= tag2_now;
       h_eth_reg <= h_eth_next;
-      fx_done_reg <= !sof_d1_reg && (fx_done_reg || (!pos_cur[POS_W-1] && (pos_cur >= POS_FX_DONE)));
+      fx_done_reg <= !sof_d1_reg &&
+          (fx_done_reg || (!pos_cur[POS_W-1] && (pos_cur >= POS_FX_DONE)));
     end
   end
 

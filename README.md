@@ -65,7 +65,7 @@ checkers are SystemVerilog.
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the three shipped builds |
+| `make lint` | Verilator `-Wall` and slang on the three shipped builds, then the Verible format and 100-column check on every hand-written file in `rtl/` |
 | `make test` | every unit testbench and the closed-loop CI tests (`dv/run_tests.sh`) |
 | `make elab` | Yosys reads the whole design and finds no latch, loop, undriven or multiply driven net |
 | `make unit-<name>` | one unit testbench, `dv/unit/tb_<name>.sv` |
