@@ -101,29 +101,73 @@ module mto_regs_check #(
   always @* begin
     code_next = 8'd0;
     for (i = P - 1; i >= 0; i = i - 1) begin
-      if (tx_lat_bad[i]) code_next = ADDR_TX_LAT[9:2] + PSH_STEP[9:2] * i[7:0];
-      if (rx_lat_bad[i]) code_next = ADDR_RX_LAT[9:2] + PSH_STEP[9:2] * i[7:0];
+      if (tx_lat_bad[i]) begin
+        code_next = ADDR_TX_LAT[9:2] + PSH_STEP[9:2] * i[7:0];
+      end
+      if (rx_lat_bad[i]) begin
+        code_next = ADDR_RX_LAT[9:2] + PSH_STEP[9:2] * i[7:0];
+      end
     end
-    if (cand_port_bad) code_next = ADDR_CAND_CTRL[9:2];
-    if (per_width_bad) code_next = ADDR_PER_WIDTH[9:2];
-    if (per_period_bad) code_next = ADDR_PER_PERIOD[9:2];
-    if (per_start_ns_bad) code_next = ADDR_PER_START_NS[9:2];
-    if (pps_width_bad) code_next = ADDR_PPS_WIDTH[9:2];
-    if (step_ns_bad) code_next = ADDR_STEP_NS[9:2];
-    if (dgl_win_bad) code_next = ADDR_DGL_WIN[9:2];
-    if (dly_filt_bad) code_next = ADDR_DLY_FILT[9:2];
-    if (reseed_cnt_bad) code_next = ADDR_RESEED_CNT[9:2];
-    if (lock_cnt_bad) code_next = ADDR_LOCK_CNT[9:2];
-    if (align_max_bad) code_next = ADDR_ALIGN_MAX[9:2];
-    if (slew_max_bad) code_next = ADDR_SLEW_MAX[9:2];
-    if (ffw_dmax_bad) code_next = ADDR_FFW_DMAX[9:2];
-    if (align_gain_bad) code_next = ADDR_ALIGN_GAIN[9:2];
-    if (time_ki_bad) code_next = ADDR_TIME_KI[9:2];
-    if (time_kp_bad) code_next = ADDR_TIME_KP[9:2];
-    if (freq_ki_bad) code_next = ADDR_FREQ_KI[9:2];
-    if (freq_kp_bad) code_next = ADDR_FREQ_KP[9:2];
-    if (fll_gain_bad) code_next = ADDR_FLL_GAIN[9:2];
-    if (ref_port_bad) code_next = ADDR_REF_PORT[9:2];
+    if (cand_port_bad) begin
+      code_next = ADDR_CAND_CTRL[9:2];
+    end
+    if (per_width_bad) begin
+      code_next = ADDR_PER_WIDTH[9:2];
+    end
+    if (per_period_bad) begin
+      code_next = ADDR_PER_PERIOD[9:2];
+    end
+    if (per_start_ns_bad) begin
+      code_next = ADDR_PER_START_NS[9:2];
+    end
+    if (pps_width_bad) begin
+      code_next = ADDR_PPS_WIDTH[9:2];
+    end
+    if (step_ns_bad) begin
+      code_next = ADDR_STEP_NS[9:2];
+    end
+    if (dgl_win_bad) begin
+      code_next = ADDR_DGL_WIN[9:2];
+    end
+    if (dly_filt_bad) begin
+      code_next = ADDR_DLY_FILT[9:2];
+    end
+    if (reseed_cnt_bad) begin
+      code_next = ADDR_RESEED_CNT[9:2];
+    end
+    if (lock_cnt_bad) begin
+      code_next = ADDR_LOCK_CNT[9:2];
+    end
+    if (align_max_bad) begin
+      code_next = ADDR_ALIGN_MAX[9:2];
+    end
+    if (slew_max_bad) begin
+      code_next = ADDR_SLEW_MAX[9:2];
+    end
+    if (ffw_dmax_bad) begin
+      code_next = ADDR_FFW_DMAX[9:2];
+    end
+    if (align_gain_bad) begin
+      code_next = ADDR_ALIGN_GAIN[9:2];
+    end
+    if (time_ki_bad) begin
+      code_next = ADDR_TIME_KI[9:2];
+    end
+    if (time_kp_bad) begin
+      code_next = ADDR_TIME_KP[9:2];
+    end
+    if (freq_ki_bad) begin
+      code_next = ADDR_FREQ_KI[9:2];
+    end
+    if (freq_kp_bad) begin
+      code_next = ADDR_FREQ_KP[9:2];
+    end
+    if (fll_gain_bad) begin
+      code_next = ADDR_FLL_GAIN[9:2];
+    end
+    if (ref_port_bad) begin
+      code_next = ADDR_REF_PORT[9:2];
+    end
 
     bad_next = (|rx_lat_bad) || (|tx_lat_bad) || ref_port_bad || fll_gain_bad ||
         freq_kp_bad || freq_ki_bad || time_kp_bad || time_ki_bad || align_gain_bad ||

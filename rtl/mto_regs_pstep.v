@@ -145,7 +145,9 @@ module mto_regs_pstep #(
   always @* begin
     new_ph_ok = 1'b0;
     for (i = 0; i < P; i = i + 1) begin
-      if (ref_port_new == i[2:0]) new_ph_ok = ph_ok[i];
+      if (ref_port_new == i[2:0]) begin
+        new_ph_ok = ph_ok[i];
+      end
     end
   end
 

@@ -82,7 +82,9 @@ module mto_rxts #(
     input [CNT_W-1:0] gray;
     integer k;
     begin
-      for (k = 0; k < CNT_W; k = k + 1) gray_to_bin[k] = ^(gray >> k);
+      for (k = 0; k < CNT_W; k = k + 1) begin
+        gray_to_bin[k] = ^(gray >> k);
+      end
     end
   endfunction
 
@@ -371,7 +373,9 @@ module mto_rxts #(
     sfd_cnt_rise_reg <= sfd_m_data[ITEM_RISE_LSB+:CNT_W];
     sfd_cnt_fall_reg <= sfd_m_data[ITEM_FALL_LSB+:CNT_W];
     sfd_tag_reg      <= sfd_m_data[ITEM_FRAME_LSB+:TAG_W];
-    if (sfd_m_valid) lane4_reg[sfd_m_data[ITEM_FRAME_LSB+:TAG_W]] <= sfd_m_data[0];
+    if (sfd_m_valid) begin
+      lane4_reg[sfd_m_data[ITEM_FRAME_LSB+:TAG_W]] <= sfd_m_data[0];
+    end
   end
 
   assign m_sfd_valid    = sfd_valid_reg;
@@ -526,7 +530,9 @@ module mto_rxts #(
     end else if (res_m_ready) begin
       res_valid_reg <= res_m_valid;
     end
-    if (res_m_ready && res_m_valid) res_reg <= res_m_data;
+    if (res_m_ready && res_m_valid) begin
+      res_reg <= res_m_data;
+    end
   end
 
   always @(posedge clk) begin
