@@ -242,11 +242,17 @@ module mto_servo #(
       err_reg <= setpoint_reg - smp_ph;
     end
     ofs_cur_reg <= smp_ofs_new ? smp_ofs : ofs_last_reg;
+  end
 
-    // Compare fdet with the handover threshold
-    fdet_small_reg <= (fdet_high == {(FDET_W-HANDOVER_LOG2){1'b0}}) ||
-                      ((fdet_high == {(FDET_W-HANDOVER_LOG2){1'b1}}) &&
-                       (fdet_low != {HANDOVER_LOG2{1'b0}}));
+  // Compare fdet with the handover threshold
+  always @(posedge clk) begin
+    if (rst) begin
+      fdet_small_reg <= 1'b0;
+    end else begin
+      fdet_small_reg <= (fdet_high == {(FDET_W-HANDOVER_LOG2){1'b0}}) ||
+                        ((fdet_high == {(FDET_W-HANDOVER_LOG2){1'b1}}) &&
+                         (fdet_low != {HANDOVER_LOG2{1'b0}}));
+    end
   end
 
   wire              hold_exit = hold_mode && smp_ref_ok && smp_ph_ok;
@@ -436,11 +442,17 @@ module mto_servo #(
       ffw_step_lim_reg <= ffw_step_reg[STEP_W-1:0];
     end
     ffw_new_reg <= ffw_new_sum;
+  end
 
-    // Hold the integral when the clamp opposes it
-    freq_hold_reg <= (ffw_new_ext != ffw_raw_wide) &&
-                     ((ki_pos && (ffw_raw_wide > ffw_new_ext)) ||
-                      (ki_neg && (ffw_raw_wide < ffw_new_ext)));
+  // Hold the integral when the clamp opposes it
+  always @(posedge clk) begin
+    if (rst) begin
+      freq_hold_reg <= 1'b0;
+    end else begin
+      freq_hold_reg <= (ffw_new_ext != ffw_raw_wide) &&
+                       ((ki_pos && (ffw_raw_wide > ffw_new_ext)) ||
+                        (ki_neg && (ffw_raw_wide < ffw_new_ext)));
+    end
   end
 
   // Clamp the alignment move
@@ -484,16 +496,13 @@ module mto_servo #(
   reg [      63:0] slew_new_reg;
 
   always @(posedge clk) begin
-    // Clamp to the trim limit, holding I_t when clamped in the update direction
+    // Clamp to the trim limit
     if (time_try_wide > trim_cap) begin
-      trim_new_reg  <= trim_cap[TRIM_W-1:0];
-      time_hold_reg <= gain_tki_reg[63];
+      trim_new_reg <= trim_cap[TRIM_W-1:0];
     end else if (time_try_wide < -trim_cap) begin
-      trim_new_reg  <= -trim_cap[TRIM_W-1:0];
-      time_hold_reg <= !gain_tki_reg[63] && (gain_tki_reg != 64'd0);
+      trim_new_reg <= -trim_cap[TRIM_W-1:0];
     end else begin
-      trim_new_reg  <= time_try_wide[TRIM_W-1:0];
-      time_hold_reg <= 1'b0;
+      trim_new_reg <= time_try_wide[TRIM_W-1:0];
     end
 
     // Saturate the slew, -gain(TIME_KP, o) x 2^32
@@ -503,6 +512,19 @@ module mto_servo #(
       slew_new_reg <= 64'h8000_0000_0000_0000;
     end else begin
       slew_new_reg <= {slew_neg, 32'd0};
+    end
+  end
+
+  // Hold I_t when the trim clamp acts in the update direction
+  always @(posedge clk) begin
+    if (rst) begin
+      time_hold_reg <= 1'b0;
+    end else if (time_try_wide > trim_cap) begin
+      time_hold_reg <= gain_tki_reg[63];
+    end else if (time_try_wide < -trim_cap) begin
+      time_hold_reg <= !gain_tki_reg[63] && (gain_tki_reg != 64'd0);
+    end else begin
+      time_hold_reg <= 1'b0;
     end
   end
 

@@ -59,14 +59,25 @@ module mto_servo_lock (
     err_abs_reg <= err[PH_W-1] ? {1'b0, ~err} + 33'd1 : {1'b0, err};
     res_abs_reg <= res[31] ? {1'b0, ~res} + 33'd1 : {1'b0, res};
     ofs_abs_reg <= ofs_cur[OFS_W-1] ? {1'b0, ~ofs_cur} + 1'b1 : {1'b0, ofs_cur};
+  end
 
-    // Compare with thresholds
-    lock_in_ph_reg <= err_abs_reg < {1'b0, cfg_lock_ph_thr};
-    lock_out_ph_reg <= err_abs_reg > {1'b0, cfg_unlock_ph_thr};
-    lock_in_ofs_reg <= ofs_abs_reg < {33'd0, cfg_lock_ofs_thr};
-    lock_out_ofs_reg <= ofs_abs_reg > {33'd0, cfg_unlock_ofs_thr};
-    align_in_reg <= res_abs_reg < {1'b0, cfg_align_thr};
-    align_out_reg <= res_abs_reg > {1'b0, cfg_unalign_thr};
+  // Compare with thresholds
+  always @(posedge clk) begin
+    if (rst) begin
+      lock_in_ph_reg   <= 1'b0;
+      lock_out_ph_reg  <= 1'b0;
+      lock_in_ofs_reg  <= 1'b0;
+      lock_out_ofs_reg <= 1'b0;
+      align_in_reg     <= 1'b0;
+      align_out_reg    <= 1'b0;
+    end else begin
+      lock_in_ph_reg <= err_abs_reg < {1'b0, cfg_lock_ph_thr};
+      lock_out_ph_reg <= err_abs_reg > {1'b0, cfg_unlock_ph_thr};
+      lock_in_ofs_reg <= ofs_abs_reg < {33'd0, cfg_lock_ofs_thr};
+      lock_out_ofs_reg <= ofs_abs_reg > {33'd0, cfg_unlock_ofs_thr};
+      align_in_reg <= res_abs_reg < {1'b0, cfg_align_thr};
+      align_out_reg <= res_abs_reg > {1'b0, cfg_unalign_thr};
+    end
   end
 
   // Count lock and alignment

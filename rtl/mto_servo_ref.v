@@ -173,26 +173,33 @@ module mto_servo_ref #(
   wire                 ph_seen = smp_ph_seen_reg[judge_port];
 
   always @(posedge clk) begin
-    // Count gaps of this epoch
-    if (!pll_mode || ph_seen) begin
-      ph_gap_new_reg <= {PH_GAP_W{1'b0}};
-    end else if (&ph_gap_reg) begin
-      ph_gap_new_reg <= ph_gap_reg;
-    end else begin
-      ph_gap_new_reg <= ph_gap_reg + 1'b1;
-    end
-    if (!pll_mode || smp_ofs_new_reg || !cfg_time_en) begin
+    if (rst) begin
+      ph_gap_new_reg  <= {PH_GAP_W{1'b0}};
       ofs_gap_new_reg <= {OFS_GAP_W{1'b0}};
-    end else if (&ofs_gap_reg) begin
-      ofs_gap_new_reg <= ofs_gap_reg;
+      ph_lost_reg     <= 1'b0;
+      ofs_lost_reg    <= 1'b0;
     end else begin
-      ofs_gap_new_reg <= ofs_gap_reg + 1'b1;
-    end
+      // Count gaps of this epoch
+      if (!pll_mode || ph_seen) begin
+        ph_gap_new_reg <= {PH_GAP_W{1'b0}};
+      end else if (&ph_gap_reg) begin
+        ph_gap_new_reg <= ph_gap_reg;
+      end else begin
+        ph_gap_new_reg <= ph_gap_reg + 1'b1;
+      end
+      if (!pll_mode || smp_ofs_new_reg || !cfg_time_en) begin
+        ofs_gap_new_reg <= {OFS_GAP_W{1'b0}};
+      end else if (&ofs_gap_reg) begin
+        ofs_gap_new_reg <= ofs_gap_reg;
+      end else begin
+        ofs_gap_new_reg <= ofs_gap_reg + 1'b1;
+      end
 
-    // Judge loss causes other than ref_ok
-    ph_lost_reg <= ph_gap_new_reg >= PH_GAP_LOST;
-    ofs_lost_reg <= cfg_time_en && (cfg_exch_timeout != {OFS_GAP_W{1'b0}}) &&
-                    (ofs_gap_new_reg >= cfg_exch_timeout);
+      // Judge loss causes other than ref_ok
+      ph_lost_reg <= ph_gap_new_reg >= PH_GAP_LOST;
+      ofs_lost_reg <= cfg_time_en && (cfg_exch_timeout != {OFS_GAP_W{1'b0}}) &&
+                      (ofs_gap_new_reg >= cfg_exch_timeout);
+    end
   end
 
   always @(posedge clk) begin

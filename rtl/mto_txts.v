@@ -203,7 +203,9 @@ module mto_txts #(
   reg [SLOTS-1:0] slot_quiet_reg;
 
   always @(posedge clk) begin
-    if (sof) begin
+    if (rst) begin
+      norec_reg <= 1'b0;
+    end else if (sof) begin
       norec_reg <= cfg_one_step_norec;
     end
   end

@@ -31,6 +31,8 @@ module mto_txts_edit (
   localparam [IDX_W-1:0] TS_READY_IDX = 3;
   localparam [POS_W-1:0] POS_LANE4 = -12'sd4;
   localparam [POS_W-1:0] POS_WORD = 12'd8;
+  // Outside a frame the position count stops at the first word past 1023
+  localparam [POS_W-1:0] POS_IDLE = 12'd1024;
   localparam [POS_W-1:0] LAST_MIN = 12'd63;
   localparam [POS_W-1:0] LAST_AFTER_HDR = 12'd47;
   localparam [POS_W-1:0] LANE4_SHIFT = 12'd4;
@@ -126,14 +128,22 @@ module mto_txts_edit (
   end
 
   always @(posedge clk) begin
-    front_idx_reg <= front_idx_next;
-    if (s_sof) begin
-      front_lane4_reg <= s_sof_lane4;
-      front_en_reg    <= cfg_one_step_en;
-    end
-    if (take) begin
-      need_idx_reg   <= last_octet[POS_W-1:3];
-      need_lanes_reg <= ~(8'hFE << last_octet[2:0]);
+    if (rst) begin
+      front_idx_reg   <= IDX_MAX;
+      front_lane4_reg <= 1'b0;
+      front_en_reg    <= 1'b0;
+      need_idx_reg    <= {IDX_W{1'b0}};
+      need_lanes_reg  <= 8'd0;
+    end else begin
+      front_idx_reg <= front_idx_next;
+      if (s_sof) begin
+        front_lane4_reg <= s_sof_lane4;
+        front_en_reg    <= cfg_one_step_en;
+      end
+      if (take) begin
+        need_idx_reg   <= last_octet[POS_W-1:3];
+        need_lanes_reg <= ~(8'hFE << last_octet[2:0]);
+      end
     end
   end
 
@@ -212,13 +222,14 @@ module mto_txts_edit (
     if (rst) begin
       edit_open_reg  <= 1'b0;
       edit_frame_reg <= 1'b0;
+      edit_pos_reg   <= POS_IDLE;
     end else begin
       edit_open_reg <= edit_active && !edit_end;
       if (sof_edit) begin
         edit_frame_reg <= !edit_frame_reg;
       end
+      edit_pos_reg <= edit_pos_next;
     end
-    edit_pos_reg <= edit_pos_next;
   end
 
   // Lay out the octets from the UDP checksum to the end of originTimestamp
@@ -293,16 +304,18 @@ module mto_txts_edit (
       tail_reg      <= {TAIL{IDLE_WORD}};
       fix_line_reg  <= {TAIL{1'b0}};
       crc_valid_reg <= 1'b0;
+      crc_first_reg <= 1'b0;
+      crc_lane4_reg <= 1'b0;
       crc_last_reg  <= 1'b0;
     end else begin
       tail_reg      <= {tail_reg[WORD_W*(TAIL-1)-1:0], word_edited};
       fix_line_reg  <= {fix_line_reg[TAIL-2:0], fix_next};
       crc_valid_reg <= crc_valid;
+      crc_first_reg <= sof_edit;
+      crc_lane4_reg <= lane4_edit;
       crc_last_reg  <= crc_last;
     end
     fcs_lane_line_reg <= {fcs_lane_line_reg[3*(TAIL-1)-1:0], fcs_lane};
-    crc_first_reg     <= sof_edit;
-    crc_lane4_reg     <= lane4_edit;
   end
 
   // Compute the CRC of the frame as it arrived and as it leaves

@@ -104,19 +104,21 @@ module mto_ptp_parser (
   always @(posedge clk) begin
     if (rst) begin
       pend_valid_reg <= 1'b0;
+      pend_lane4_reg <= 1'b0;
       sof_d1_reg     <= 1'b0;
+      lane4_d1_reg   <= 1'b0;
     end else begin
       pend_valid_reg <= pend_valid_next;
+      pend_lane4_reg <= pend_lane4_next;
       sof_d1_reg     <= sof_in;
+      lane4_d1_reg   <= pend_lane4_reg;
     end
   end
 
   always @(posedge clk) begin
-    pend_lane4_reg <= pend_lane4_next;
-    lane4_d1_reg   <= pend_lane4_reg;
-    data_d1_reg    <= s_data;
-    ctrl_d1_reg    <= s_ctrl;
-    term_d1_reg    <= term_in;
+    data_d1_reg <= s_data;
+    ctrl_d1_reg <= s_ctrl;
+    term_d1_reg <= term_in;
   end
 
   assign m_sof      = sof_d1_reg;
@@ -211,13 +213,22 @@ module mto_ptp_parser (
   end
 
   always @(posedge clk) begin
-    if (active_d1) begin
-      pos_reg <= pos_next;
+    if (rst) begin
+      tag1_reg    <= 1'b0;
+      tag2_reg    <= 1'b0;
+      fx_done_reg <= 1'b0;
+    end else if (active_d1) begin
       tag1_reg <= tag1_now;
       tag2_reg <= tag2_now;
-      h_eth_reg <= h_eth_next;
       fx_done_reg <= !sof_d1_reg &&
           (fx_done_reg || (!pos_cur[POS_W-1] && (pos_cur >= POS_FX_DONE)));
+    end
+  end
+
+  always @(posedge clk) begin
+    if (active_d1) begin
+      pos_reg   <= pos_next;
+      h_eth_reg <= h_eth_next;
     end
   end
 
