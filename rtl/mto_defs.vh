@@ -112,6 +112,13 @@
 `define MTO_OFS_W 64
 `define MTO_GAIN_W 23
 
+// Servo states, as read in SERVO_STS.STATE
+`define MTO_ST_W 3
+`define MTO_ST_FREE 3'd0
+`define MTO_ST_FLL 3'd1
+`define MTO_ST_PLL 3'd2
+`define MTO_ST_HOLD 3'd3
+
 // Nominal period in TOD units
 `define MTO_T_NS 30'd2
 `define MTO_T_FRAC48 48'h8F5C_28F5_C28F

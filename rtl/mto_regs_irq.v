@@ -1,5 +1,6 @@
 // Marettimo-PTP interrupt status
 
+`include "mto_defs.vh"
 `include "mto_regmap.vh"
 
 module mto_regs_irq #(
@@ -40,7 +41,6 @@ module mto_regs_irq #(
 
   localparam P = NUM_PORTS;
   localparam MAX_PORTS = 8;
-  localparam [2:0] STATE_HOLDOVER = 3'd3;
 
   // Counter increment bits that double as event sources
   localparam XCNT_STALE_FUP = 1;
@@ -72,7 +72,7 @@ module mto_regs_irq #(
   reg  [         31:0] raw_set;
   reg  [         31:0] fifo_raw_set;
 
-  assign holdover = sts_servo_state == STATE_HOLDOVER;
+  assign holdover = sts_servo_state == `MTO_ST_HOLD;
 
   // Remember the servo levels for edge detection
   always @(posedge clk) begin

@@ -82,10 +82,10 @@ module mto_servo #(
   localparam OFS_W = `MTO_OFS_W;
   localparam GAIN_W = `MTO_GAIN_W;
 
-  localparam [2:0] ST_FREE = 3'd0;
-  localparam [2:0] ST_FLL = 3'd1;
-  localparam [2:0] ST_PLL = 3'd2;
-  localparam [2:0] ST_HOLD = 3'd3;
+  localparam [`MTO_ST_W-1:0] ST_FREE = `MTO_ST_FREE;
+  localparam [`MTO_ST_W-1:0] ST_FLL = `MTO_ST_FLL;
+  localparam [`MTO_ST_W-1:0] ST_PLL = `MTO_ST_PLL;
+  localparam [`MTO_ST_W-1:0] ST_HOLD = `MTO_ST_HOLD;
 
   // Update sequence, in cycles after the epoch cycle
   localparam SEQ_W = 7;

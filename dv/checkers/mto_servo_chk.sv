@@ -1,5 +1,7 @@
 // Servo checkers
 
+`include "mto_defs.vh"
+
 module mto_servo_chk #(
     parameter int DDMTD_LOG2N = 14
 ) (
@@ -24,10 +26,10 @@ module mto_servo_chk #(
 );
 
   localparam int UPDATE_LAT = 64;
-  localparam logic [2:0] ST_FREE = 3'd0;
-  localparam logic [2:0] ST_FLL = 3'd1;
-  localparam logic [2:0] ST_PLL = 3'd2;
-  localparam logic [2:0] ST_HOLD = 3'd3;
+  localparam logic [2:0] ST_FREE = `MTO_ST_FREE;
+  localparam logic [2:0] ST_FLL = `MTO_ST_FLL;
+  localparam logic [2:0] ST_PLL = `MTO_ST_PLL;
+  localparam logic [2:0] ST_HOLD = `MTO_ST_HOLD;
 
   // FFW step of the last edge, exactly
   logic        [39:0] ffw_prev;

@@ -2,10 +2,10 @@
 
 localparam int SERVO_LATENCY = 64;
 
-localparam logic [2:0] ST_FREE = 3'd0;
-localparam logic [2:0] ST_FLL = 3'd1;
-localparam logic [2:0] ST_PLL = 3'd2;
-localparam logic [2:0] ST_HOLD = 3'd3;
+localparam logic [2:0] ST_FREE = `MTO_ST_FREE;
+localparam logic [2:0] ST_FLL = `MTO_ST_FLL;
+localparam logic [2:0] ST_PLL = `MTO_ST_PLL;
+localparam logic [2:0] ST_HOLD = `MTO_ST_HOLD;
 
 // Empty PLL epochs that mean the phase samples are lost
 localparam int PH_GAP_LOST = 8;

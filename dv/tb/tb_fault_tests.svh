@@ -597,7 +597,8 @@
     if (sts[2:0] != fault_state) begin
       state_change_fs.push_back($time);
       state_change_to.push_back(sts[2:0]);
-      if (fx_on && (sts[2:0] == 3'd2 || (fault_state == 3'd3 && sts[2:0] == 3'd1)))
+      if (fx_on && (sts[2:0] == `MTO_ST_PLL ||
+                    (fault_state == `MTO_ST_HOLD && sts[2:0] == `MTO_ST_FLL)))
         fx_ctrl.push_back('{$time + cfg.master_t0_fs, FX_RESEED, 0});
     end
     if (sts[4] && locked_fs == 0) locked_fs = $time;
@@ -768,7 +769,7 @@
       longint unused;
       void'(truth.take_sync_copy(seq, unused));
     end
-    fault_state   = 3'd2;
+    fault_state   = `MTO_ST_PLL;
     fault_locked  = 1;
     fault_aligned = 1;
 
@@ -1024,8 +1025,8 @@
         wr(A_IRQ_STATUS, 32'd1 << IRQ_HOLDOVER);
         note($sformatf("holdover entered, irq at %.3f us", fs_to_us(irq_rise_fs)));
       end
-      if (relock_fs == 0 && $time > start_fs + outage_fs + 10 * US_FS && fault_state == 3'd2 &&
-          fault_locked && fault_aligned)
+      if (relock_fs == 0 && $time > start_fs + outage_fs + 10 * US_FS &&
+          fault_state == `MTO_ST_PLL && fault_locked && fault_aligned)
         relock_fs = $time;
       if (relock_fs > 0 && $time > relock_fs + 60 * US_FS) break;
       if ($time >= next_report_fs) begin
@@ -1085,10 +1086,11 @@
       s = "";
       foreach (state_change_to[i]) begin
         s = {s, $sformatf(" %0d@%.1f", state_change_to[i], fs_to_us(state_change_fs[i]))};
-        if (i > 0 && state_change_to[i-1] == 3'd3 && state_change_to[i] != 3'd1) bad++;
+        if (i > 0 && state_change_to[i-1] == `MTO_ST_HOLD && state_change_to[i] != `MTO_ST_FLL)
+          bad++;
       end
       note({"servo states:", s});
-      check(bad == 0 && state_change_to.size() > 0 && state_change_to[$] == 3'd2, $sformatf(
+      check(bad == 0 && state_change_to.size() > 0 && state_change_to[$] == `MTO_ST_PLL, $sformatf(
             "every holdover left for FLL and the servo ended in phase lock (%0d other exits)", bad));
     end
     check(relock_fs > 0, relock_fs > 0 ? $sformatf(

@@ -289,7 +289,7 @@
     wr(A_IRQ_STATUS, 32'h0000_FFFF);
     rd(A_IRQ_STATUS, status);
     rd(A_SERVO_STS, servo);
-    check(servo[2:0] == 3'd2 && servo[4] && servo[5] && status[5:0] == 0, $sformatf(
+    check(servo[2:0] == `MTO_ST_PLL && servo[4] && servo[5] && status[5:0] == 0, $sformatf(
           "phase locked and aligned with the servo sources clear (SERVO_STS 0x%08x, IRQ_STATUS 0x%08x)",
           servo,
           status
@@ -306,7 +306,7 @@
     irq_judge_rise("holdover", drop_cycle, rise_cycle);
     rd(A_SERVO_STS, servo);
     rd(A_PORT_STS0, port);
-    check(servo[2:0] == 3'd3 && !servo[4] && !servo[5] && !servo[7] && !port[0], $sformatf(
+    check(servo[2:0] == `MTO_ST_HOLD && !servo[4] && !servo[5] && !servo[7] && !port[0], $sformatf(
           "holdover without lock or alignment (SERVO_STS 0x%08x, PORT_STS 0x%08x)", servo, port));
     rd(A_IRQ_STATUS, status);
     check(status[IRQ_HOLDOVER] && status[IRQ_UNLOCK] && status[IRQ_UNALIGN], $sformatf(
@@ -327,7 +327,7 @@
       irq_drain();
     end
     rd(A_SERVO_STS, servo);
-    check(servo[2:0] == 3'd3 && !irq, $sformatf(
+    check(servo[2:0] == `MTO_ST_HOLD && !irq, $sformatf(
           "still in holdover with the link down, irq %0d (SERVO_STS 0x%08x)", irq, servo));
 
     // Restore the link
@@ -338,7 +338,8 @@
     irq_wait_rise(3 * EPOCH_CYCLES, rise_cycle);
     irq_judge_rise("holdover_exit", restore_cycle, rise_cycle);
     rd(A_SERVO_STS, servo);
-    check(servo[2:0] == 3'd1, $sformatf("servo left holdover for FLL (SERVO_STS 0x%08x)", servo));
+    check(servo[2:0] == `MTO_ST_FLL,
+          $sformatf("servo left holdover for FLL (SERVO_STS 0x%08x)", servo));
     wr(A_IRQ_ENABLE, 0);
     irq_exercise(0, IRQ_HOLDOVER_EXIT, "holdover_exit", 0, 0);
 

@@ -239,7 +239,7 @@
     for (int i = onset; i < hold_at; i++) begin
       known = ep_status(i, sts, at);
       if (known) locked = sts[4];
-      if (known && sts[2:0] != 3'd2) continue;
+      if (known && sts[2:0] != `MTO_ST_PLL) continue;
       if (!ep_phok[i]) continue;
       if (locked) avg = avg + rsh4(ep_ffw[i] - avg);
       else avg = ep_ffw[i];
@@ -293,7 +293,7 @@
     unknown = 0;
     while (hold_end < ep_cycle.size() - 1) begin
       if (ep_status(hold_end, sts, at)) begin
-        if (sts[2:0] != 3'd3) break;
+        if (sts[2:0] != `MTO_ST_HOLD) break;
       end else unknown++;
       hold_end++;
     end
@@ -355,7 +355,7 @@
     trims = 0;
     trim_changes = 0;
     foreach (poll_cycle[k]) begin
-      if (!poll_has_trim[k] || poll_sts[k][2:0] != 3'd3) continue;
+      if (!poll_has_trim[k] || poll_sts[k][2:0] != `MTO_ST_HOLD) continue;
       if (poll_cycle[k] < ep_cycle[hold_at] + 70) continue;
       if (got_trim && poll_trim[k] != trim_hold) trim_changes++;
       if (!got_trim) trim_hold = poll_trim[k];
@@ -398,9 +398,9 @@
       loss_serve(2 * US_FS);
       n = poll_sts.size() - 1;
       sts = poll_sts[n];
-      if (exit_at == 0 && sts[2:0] != 3'd3) exit_at = $time;
-      if (locked_at == 0 && sts[2:0] == 3'd2 && sts[4]) locked_at = $time;
-      if (sts[2:0] == 3'd2 && sts[4] && sts[5] && sts[7]) aligned_at = $time;
+      if (exit_at == 0 && sts[2:0] != `MTO_ST_HOLD) exit_at = $time;
+      if (locked_at == 0 && sts[2:0] == `MTO_ST_PLL && sts[4]) locked_at = $time;
+      if (sts[2:0] == `MTO_ST_PLL && sts[4] && sts[5] && sts[7]) aligned_at = $time;
     end
     if (aligned_at == 0) begin
       check(0, $sformatf("%s: locked and aligned within %0d us of the end of the cause", what,
@@ -430,7 +430,7 @@
     check(loss_coarse == 0 && loss_unknown == 0, $sformatf(
           "%0d coarse records scored, %0d records unknown to the plant", loss_coarse, loss_unknown));
     rd(A_SERVO_STS, sts);
-    check(sts[2:0] == 3'd2 && sts[4] && sts[5], $sformatf(
+    check(sts[2:0] == `MTO_ST_PLL && sts[4] && sts[5], $sformatf(
           "%s: servo locked and aligned at the end (SERVO_STS 0x%08x)", what, sts));
     tod_error(tod_err);
     check(abs_real(tod_err) < 100.0, $sformatf("TOD error at the end %.1f ps", tod_err));

@@ -532,7 +532,7 @@
     bit locked, prev_locked;
     e = rc_ep[k];
     if (!e.post_ok) return;
-    locked = e.sts[2:0] == 3'd2 && e.sts[4];
+    locked = e.sts[2:0] == `MTO_ST_PLL && e.sts[4];
 
     // A commit applied since the last read is used by the update of its epoch
     for (longint j = k - 1; j >= k - 4; j--) begin
@@ -557,7 +557,7 @@
         rc_ofs_fs.push_back(e.post_fs);
         rc_ofs_val.push_back(e.ofs_post);
       end
-      prev_locked = p.sts[2:0] == 3'd2 && p.sts[4];
+      prev_locked = p.sts[2:0] == `MTO_ST_PLL && p.sts[4];
 
       // FFW of two phase-locked updates in a row
       if (locked && prev_locked) begin
@@ -965,7 +965,7 @@
   function automatic bit rc_aligned_now();
     rc_epoch_t e;
     e = rc_last();
-    return e.sts[2:0] == 3'd2 && e.sts[4] && e.sts[5];
+    return e.sts[2:0] == `MTO_ST_PLL && e.sts[4] && e.sts[5];
   endfunction
 
   function automatic rc_gains_t rc_base_gains();
@@ -1353,7 +1353,7 @@
                    applied, real'(o_c) / 65536.0, real'(o_r) / 65536.0));
     check((e.irq_status & RC_IRQ_SWITCHOVER) != 0, $sformatf(
           "IRQ_STATUS.switchover set at the commit epoch (0x%08x)", e.irq_status));
-    check(e.sts[2:0] == 3'd2 && e.sts[4], $sformatf(
+    check(e.sts[2:0] == `MTO_ST_PLL && e.sts[4], $sformatf(
           "phase lock and lock kept at the switchover (SERVO_STS 0x%08x)", e.sts));
     rc_follow_pstep("switchover", applied, expect_add);
     rc_epochs(20);
@@ -1485,7 +1485,7 @@
     check(rc_applied_epoch == target && e.gen == p.gen + 1, $sformatf(
           "commit applied at the epoch of the loss (GEN %0d after %0d, applied at epoch %0d, target %0d)",
           e.gen, p.gen, rc_applied_epoch, target));
-    check(e.sts[2:0] == 3'd3 && !e.sts[4] && !e.sts[7], $sformatf(
+    check(e.sts[2:0] == `MTO_ST_HOLD && !e.sts[4] && !e.sts[7], $sformatf(
           "holdover from the epoch of the loss (SERVO_STS 0x%08x)", e.sts));
     check(rc_abs(e.ffw - p.ffw) <= 1, $sformatf(
           "holdover move within the new FFW_DMAX of 1: FFW %0d after %0d", e.ffw, p.ffw));
@@ -1494,7 +1494,7 @@
       rc_epochs(1);
       e = rc_last();
       p = rc_ep[rc_last_k - 1];
-      check(e.sts[2:0] == 3'd3 && rc_abs(e.ffw - p.ffw) <= 1, $sformatf(
+      check(e.sts[2:0] == `MTO_ST_HOLD && rc_abs(e.ffw - p.ffw) <= 1, $sformatf(
             "still in holdover (SERVO_STS 0x%08x), FFW %0d after %0d", e.sts, e.ffw, p.ffw));
     end
 
@@ -1511,7 +1511,7 @@
     u_master.next_sync_fs = cfg.master_phase_fs + u_master.rx_edge * T_FS + 30 * RC_US;
     rc_epochs(5);
     e = rc_last();
-    check(e.sts[2:0] == 3'd2 && e.sts[4], $sformatf(
+    check(e.sts[2:0] == `MTO_ST_PLL && e.sts[4], $sformatf(
           "phase lock kept without offsets while EXCH_TIMEOUT is 0 (SERVO_STS 0x%08x)", e.sts));
     rq_wr(A_IRQ_STATUS, 32'h0000_FFFF);
     rq_wr(A_EXCH_TIMEOUT, 3);
@@ -1522,12 +1522,12 @@
     check(p.pre_ok && e.xcnt_post == p.xcnt_pre, $sformatf(
           "no offset in the three epochs up to the commit epoch (OFFSETS %0d, then %0d)", p.xcnt_pre,
           e.xcnt_post));
-    check(e.sts[2:0] == 3'd3, $sformatf(
+    check(e.sts[2:0] == `MTO_ST_HOLD, $sformatf(
           "reference judged lost by the new EXCH_TIMEOUT at the commit epoch (SERVO_STS 0x%08x)", e.sts
           ));
     rc_epochs(1);
     e = rc_last();
-    check(e.sts[2:0] == 3'd1, $sformatf(
+    check(e.sts[2:0] == `MTO_ST_FLL, $sformatf(
           "holdover left at the next epoch with the port usable (SERVO_STS 0x%08x)", e.sts));
     rq_wr(A_EXCH_TIMEOUT, 0);
     rc_commit(0, rc_active, applied);

@@ -374,8 +374,8 @@
     end
     rd(A_SERVO_STS, sts);
     rd(A_PORT_STS0, port);
-    if (recovery_wait && sts[2:0] == 3'd2 && sts[4] && sts[7] && (sts[5] || !recovery_aligned) &&
-        port[1] && !port[3]) begin
+    if (recovery_wait && sts[2:0] == `MTO_ST_PLL && sts[4] && sts[7] &&
+        (sts[5] || !recovery_aligned) && port[1] && !port[3]) begin
       recovery_wait = 0;
       recovered_fs  = $time;
       score_from.push_back($time);
@@ -1033,10 +1033,10 @@
     serve_while(120 * US_FS);
     rd(A_SERVO_STS, sts);
     if (is_step)
-      check(sts[2:0] == 3'd2 && sts[4], $sformatf(
+      check(sts[2:0] == `MTO_ST_PLL && sts[4], $sformatf(
             "servo in phase lock at the end (SERVO_STS 0x%08x)", sts));
     else
-      check(sts[2:0] == 3'd2 && sts[4] && sts[5], $sformatf(
+      check(sts[2:0] == `MTO_ST_PLL && sts[4] && sts[5], $sformatf(
             "servo in phase lock and aligned at the end (SERVO_STS 0x%08x)", sts));
     tod_error(tod_err);
     check(abs_real(tod_err) < 400.0, $sformatf("TOD error at the end %.1f ps", tod_err));

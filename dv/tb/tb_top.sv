@@ -1,5 +1,7 @@
 // Closed-loop top-level testbench
 
+`include "mto_defs.vh"
+
 `timescale 1fs / 1fs
 
 module tb_top #(
