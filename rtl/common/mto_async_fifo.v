@@ -24,6 +24,15 @@ module mto_async_fifo #(
   localparam HOLD_W = 3;
   localparam [HOLD_W-1:0] HOLD_DONE = {HOLD_W{1'b1}};
 
+  // Stop elaboration below four entries, where the full compare has no low
+  // pointer bits. A missing module is used instead of $error, which is only
+  // a warning in builds with -Wno-fatal.
+  generate
+    if (DEPTH_LOG2 < 2) begin : g_depth_unsupported
+      mto_async_fifo_depth_log2_below_2_unsupported u_stop ();
+    end
+  endgenerate
+
   function [PTR_W-1:0] bin2gray;
     input [PTR_W-1:0] bin;
     begin

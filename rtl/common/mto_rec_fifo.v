@@ -19,6 +19,15 @@ module mto_rec_fifo #(
   localparam LEVEL_W = $clog2(DEPTH) + 1;
   localparam OUT_W = 7;
 
+  // Stop elaboration above 64 entries, whose level the 7-bit port cannot
+  // hold. A missing module is used instead of $error, which is only a
+  // warning in builds with -Wno-fatal.
+  generate
+    if (DEPTH > 64) begin : g_depth_unsupported
+      mto_rec_fifo_depth_above_64_unsupported u_stop ();
+    end
+  endgenerate
+
   wire               s_ready;
   wire               m_valid;
   wire [  WIDTH-1:0] head;
