@@ -30,6 +30,14 @@ module mto_ddmtd_tracker #(
   localparam ACC_W = 52;
   localparam [PER_W-1:0] GAP_DEFAULT = 1 << (LOG2N + 3);
 
+  // Sampler depth of 3.5 helper cycles, in half cycles
+  localparam SAMPLER_DELAY = 7;
+  // A half cycle is 8 age units
+  localparam HALF_CYCLE_SHIFT = 3;
+
+  // Small residuals in a row that give ph_ok
+  localparam [1:0] GOOD_SAMPLES = 2'd2;
+
   reg  [      47:0] phase_reg;
   reg  [      47:0] phase_next;
   reg  [      39:0] rate_reg;
@@ -37,7 +45,7 @@ module mto_ddmtd_tracker #(
 
   // Convert the helper-cycle age to core cycles and add the crossing and
   // the multiply latency
-  wire [   A_W-1:0] age_units = ({{5{1'b0}}, s_age} + 7) << 3;
+  wire [   A_W-1:0] age_units = ({{5{1'b0}}, s_age} + SAMPLER_DELAY) << HALF_CYCLE_SHIFT;
   wire [   A_W-1:0] age_core = age_units + (age_units >> LOG2N) + XING_Q + PIPE_Q;
   wire              age_ok = ~&s_age;
 
@@ -175,7 +183,7 @@ module mto_ddmtd_tracker #(
       end else if (res_small) begin
         phase_next = phase_next + res_alpha;
         rate_next  = rate_reg + res_beta;
-        good_next  = (good_reg == 2'd2) ? 2'd2 : good_reg + 2'd1;
+        good_next  = (good_reg == GOOD_SAMPLES) ? GOOD_SAMPLES : good_reg + 2'd1;
       end else begin
         acq_next    = 1'b1;
         good_next   = 2'd0;
@@ -184,14 +192,14 @@ module mto_ddmtd_tracker #(
           rate_next = seed_reg;
         end
       end
-    end else if (fdet_valid && good_reg != 2'd2) begin
+    end else if (fdet_valid && good_reg != GOOD_SAMPLES) begin
       rate_next   = seed_new;
       seeded_next = 1'b1;
       if (!seeded_reg) begin
         acq_next  = 1'b1;
         good_next = 2'd0;
       end
-    end else if (seed_jump_reg && good_reg != 2'd2) begin
+    end else if (seed_jump_reg && good_reg != GOOD_SAMPLES) begin
       acq_next  = 1'b1;
       good_next = 2'd0;
     end
@@ -219,14 +227,14 @@ module mto_ddmtd_tracker #(
     if (rst) begin
       seed_jump_reg <= 1'b0;
     end else begin
-      seed_jump_reg <= fdet_valid && good_reg != 2'd2 && seeded_reg && seed_far && !restart &&
-          !gap_over && !res_valid_reg;
+      seed_jump_reg <= fdet_valid && good_reg != GOOD_SAMPLES && seeded_reg && seed_far &&
+          !restart && !gap_over && !res_valid_reg;
     end
   end
 
   assign phase        = phase_reg;
   assign rate         = rate_reg;
-  assign phase_ok     = (good_reg == 2'd2) && in_range && !stopped;
+  assign phase_ok     = (good_reg == GOOD_SAMPLES) && in_range && !stopped;
   assign phase_sample = sample_reg;
 
 endmodule
