@@ -139,13 +139,15 @@ module mto_regs_pstep #(
   wire qualified;
   wire use_offsets;
 
-  reg new_ph_ok;
+  reg  new_ph_ok;
 
   // Require a valid phase on the new port, because the servo rebases on it
   always @* begin
     new_ph_ok = 1'b0;
     for (i = 0; i < P; i = i + 1) begin
-      if (ref_port_new == i[2:0]) new_ph_ok = ph_ok[i];
+      if (ref_port_new == i[2:0]) begin
+        new_ph_ok = ph_ok[i];
+      end
     end
   end
 

@@ -147,19 +147,19 @@ module mto_servo_ref #(
   wire switch_now = pll_mode && (handover_reg || commit_handover);
   wire [PORT_W-1:0] judge_port = switch_now ? ref_port : smp_port_reg;
 
-  assign smp_ph       = smp_ph_reg[PH_W*smp_port_reg+:PH_W];
-  assign smp_ph_new   = smp_ph_reg[PH_W*ref_port+:PH_W];
-  assign smp_ph_ok    = smp_ph_ok_reg[judge_port];
+  assign smp_ph        = smp_ph_reg[PH_W*smp_port_reg+:PH_W];
+  assign smp_ph_new    = smp_ph_reg[PH_W*ref_port+:PH_W];
+  assign smp_ph_ok     = smp_ph_ok_reg[judge_port];
   assign smp_ph_ok_old = smp_ph_ok_reg[smp_port_reg];
-  assign smp_ref_ok   = smp_usable_reg[judge_port];
-  assign smp_link_ok  = smp_linked_reg[judge_port];
-  assign smp_res      = smp_res_reg;
-  assign smp_fdet     = smp_fdet_reg;
-  assign smp_fdet_new = smp_fdet_new_reg;
-  assign smp_ofs      = smp_ofs_reg;
-  assign smp_ofs_new  = smp_ofs_new_reg;
-  assign ref_change   = cfg_ref_port != smp_port_cfg_reg;
-  assign switchover   = switch_now;
+  assign smp_ref_ok    = smp_usable_reg[judge_port];
+  assign smp_link_ok   = smp_linked_reg[judge_port];
+  assign smp_res       = smp_res_reg;
+  assign smp_fdet      = smp_fdet_reg;
+  assign smp_fdet_new  = smp_fdet_new_reg;
+  assign smp_ofs       = smp_ofs_reg;
+  assign smp_ofs_new   = smp_ofs_new_reg;
+  assign ref_change    = cfg_ref_port != smp_port_cfg_reg;
+  assign switchover    = switch_now;
 
   // Count gaps and judge reference loss
 
@@ -173,26 +173,33 @@ module mto_servo_ref #(
   wire                 ph_seen = smp_ph_seen_reg[judge_port];
 
   always @(posedge clk) begin
-    // Count gaps of this epoch
-    if (!pll_mode || ph_seen) begin
-      ph_gap_new_reg <= {PH_GAP_W{1'b0}};
-    end else if (&ph_gap_reg) begin
-      ph_gap_new_reg <= ph_gap_reg;
-    end else begin
-      ph_gap_new_reg <= ph_gap_reg + 1'b1;
-    end
-    if (!pll_mode || smp_ofs_new_reg || !cfg_time_en) begin
+    if (rst) begin
+      ph_gap_new_reg  <= {PH_GAP_W{1'b0}};
       ofs_gap_new_reg <= {OFS_GAP_W{1'b0}};
-    end else if (&ofs_gap_reg) begin
-      ofs_gap_new_reg <= ofs_gap_reg;
+      ph_lost_reg     <= 1'b0;
+      ofs_lost_reg    <= 1'b0;
     end else begin
-      ofs_gap_new_reg <= ofs_gap_reg + 1'b1;
-    end
+      // Count gaps of this epoch
+      if (!pll_mode || ph_seen) begin
+        ph_gap_new_reg <= {PH_GAP_W{1'b0}};
+      end else if (&ph_gap_reg) begin
+        ph_gap_new_reg <= ph_gap_reg;
+      end else begin
+        ph_gap_new_reg <= ph_gap_reg + 1'b1;
+      end
+      if (!pll_mode || smp_ofs_new_reg || !cfg_time_en) begin
+        ofs_gap_new_reg <= {OFS_GAP_W{1'b0}};
+      end else if (&ofs_gap_reg) begin
+        ofs_gap_new_reg <= ofs_gap_reg;
+      end else begin
+        ofs_gap_new_reg <= ofs_gap_reg + 1'b1;
+      end
 
-    // Judge loss causes other than ref_ok
-    ph_lost_reg <= ph_gap_new_reg >= PH_GAP_LOST;
-    ofs_lost_reg <= cfg_time_en && (cfg_exch_timeout != {OFS_GAP_W{1'b0}}) &&
-                    (ofs_gap_new_reg >= cfg_exch_timeout);
+      // Judge loss causes other than ref_ok
+      ph_lost_reg <= ph_gap_new_reg >= PH_GAP_LOST;
+      ofs_lost_reg <= cfg_time_en && (cfg_exch_timeout != {OFS_GAP_W{1'b0}}) &&
+                      (ofs_gap_new_reg >= cfg_exch_timeout);
+    end
   end
 
   always @(posedge clk) begin
