@@ -111,7 +111,8 @@ module mto_exch_gate (
   end
 
   // Add the high half and halve the delay sum
-  wire [32:0] pre_hi_sum = {pre1_x_hi_reg[31], pre1_x_hi_reg} + {pre1_addend_hi_reg[31], pre1_addend_hi_reg} +
+  wire [32:0] pre_hi_sum = {pre1_x_hi_reg[31], pre1_x_hi_reg} +
+                           {pre1_addend_hi_reg[31], pre1_addend_hi_reg} +
                            {32'd0, pre1_carry_reg};
   wire [63:0] pre_value = (pre1_kind_reg == KIND_DELAY) ? {pre_hi_sum, pre1_lo_reg[31:1]} :
                                                           {pre_hi_sum[31:0], pre1_lo_reg};
@@ -160,7 +161,8 @@ module mto_exch_gate (
   end
 
   // Subtract mpd_f, high half
-  wire [32:0] e1_hi_diff = {e0_value_reg[63], e0_value_reg[63:32]} + {~mpd_f_reg[63], ~mpd_f_reg[63:32]} +
+  wire [32:0] e1_hi_diff = {e0_value_reg[63], e0_value_reg[63:32]} +
+                           {~mpd_f_reg[63], ~mpd_f_reg[63:32]} +
                            {32'd0, e0_carry_reg};
 
   reg e1_valid_reg;
@@ -291,7 +293,8 @@ module mto_exch_gate (
   end
 
   // Compare the offset with the prediction, high half
-  wire [32:0] q_hi_diff = {e2_hi_reg[31], e2_hi_reg} + {~pred_reg[63], ~pred_reg[63:32]} + {32'd0, e2_carry_reg};
+  wire [32:0] q_hi_diff = {e2_hi_reg[31], e2_hi_reg} + {~pred_reg[63], ~pred_reg[63:32]} +
+                          {32'd0, e2_carry_reg};
 
   reg e3_valid_reg;
   reg [63:0] e3_ofs_reg;
