@@ -88,6 +88,12 @@ registers return zero. A read of a record word with an empty FIFO returns
 zero. A read returns the state of its setup cycle, so a change made by the
 hardware in the access cycle is seen by the next read.
 
+A transfer that has its setup or access phase in a cycle with ``rst`` high is
+lost. It ends in the first access cycle after the release with
+``s_apb_pslverr`` low and ``s_apb_prdata`` zero, and a write in it changes
+nothing, so every register keeps its reset value. A transfer whose setup phase
+is in the first cycle after the release is served normally.
+
 Commit
 ------
 
@@ -100,10 +106,11 @@ is set and the shadow bank is frozen. At the next epoch boundary the whole
 shadow bank is copied into the active bank in one cycle, ``GEN`` increments,
 ``pending`` clears and ``applied`` sets. With ``COMMIT.step`` = 1 the staged
 step is applied at the same epoch, in the first TOD value of the new
-generation. A change of ``RX_LAT``, ``TX_LAT`` or ``ASYM`` of the reference
-port, and a qualified switchover, add a pending step that the TOD drains at up
-to half of ``SLEW_MAX`` per epoch, and ``PSTEP_HI`` and ``PSTEP_LO`` show what
-is left.
+generation, which ``m_tod_*`` shows from cycle E + 19 of the epoch cycle E
+that applies the commit. A change of ``RX_LAT``, ``TX_LAT`` or ``ASYM`` of the
+reference port, and a qualified switchover, add a pending step that the TOD
+drains at up to half of ``SLEW_MAX`` per epoch, and ``PSTEP_HI`` and
+``PSTEP_LO`` show what is left.
 
 Outcomes where requests meet:
 
@@ -134,6 +141,9 @@ Outcomes where requests meet:
    * - TOD step and a PPS or periodic due time in one cycle
      - No pulse. PPS waits for the next whole second of the stepped TOD,
        and the periodic output skips the due times the step passed
+   * - ``PPS_WIDTH`` or ``PER_WIDTH`` committed while its pulse is high
+     - The pulse ends after the width that was active in the cycle before it
+       rose. The new width applies from the next pulse
    * - ``PER_START`` or ``PER_PERIOD`` committed while ``PER_CTRL.enable``
        stays set
      - Not defined. Change them only while the periodic output is disabled
@@ -150,6 +160,13 @@ Outcomes where requests meet:
      - ``CAND_STS.valid`` clears one cycle after the new bank is active,
        and in phase lock with ``time_en`` set the servo judges the
        reference lost at the commit epoch
+   * - ``CAND_CTRL.port`` equal to ``REF_PORT``
+     - Allowed. The candidate channel pairs the records of the reference
+       port that come from the master in ``CAND_MASTER_*``, and its offsets
+       reach only the ``CAND_*`` registers. A commit that keeps ``REF_PORT``
+       is not a switchover, even when it moves ``MASTER_*`` to that master,
+       so ``IRQ_STATUS.switchover`` is not set and the pending step takes no
+       offset difference
    * - Switchover commit at the epoch at which the candidate offset ages
        out
      - Qualified, because the flags of the commit epoch leave out the

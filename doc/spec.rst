@@ -1923,7 +1923,9 @@ Signal                  Dir   Width       Meaning
 ``cfg_gen``             out   8           Active generation
 ``commit_applied``      out   1           Pulse in the cycle after an applied
                                           commit
-``step_valid``          out   1           Pulse with ``commit_applied`` when
+``step_valid``          out   1           Pulse in cycle E + 2 of the commit
+                                          epoch E, one cycle after
+                                          ``commit_applied``, when
                                           ``COMMIT.step`` was set
 ``step_sec``            out   48          Step seconds, signed
 ``step_ns``             out   30          Step nanoseconds

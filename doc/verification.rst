@@ -303,7 +303,7 @@ Test               Disturbance
                    E + 1, E + 16, E + 17, E + 18 or E + 19.
 =================  ==========================================================
 
-The first stepped TOD is that of cycle E + 18, so the step test puts Syncs on
+The first stepped TOD is that of cycle E + 19, so the step test puts Syncs on
 both sides of it. To place a Sync, the test writes the master's next Sync
 time so that the SOF word reaches the RX edge inside the chosen core cycle,
 which it finds from the epoch pulse and the measured core period. The clock
@@ -773,15 +773,20 @@ Target                 What it checks
                        exactly against a model of the pending-step rules,
                        draining at Cp, the loop share limited by the pending
                        share, a step keeping the pending step, saturated
-                       exports, seconds rollovers during a drain, and the
-                       per-epoch slew bound. 719,967 checks.
+                       exports, seconds rollovers during a drain, the
+                       per-epoch slew bound, and ``PPS_WIDTH`` and
+                       ``PER_WIDTH`` changed while their pulse is high
+                       (longer, shorter and in the only high cycle).
+                       719,980 checks.
 ``unit-regs``          The pending-step amount of every kind of commit
                        against a 128-bit model of the rule, the qualification
                        of a switchover (each missing condition, a candidate
                        whose offset aged out, another master, no valid
-                       phase on the new port),
-                       ``commit_handover``, the new registers and counters,
-                       and ``DGL_WIN``'s reset at N = 10, 14 and 16.
+                       phase on the new port, a candidate on the
+                       reference port), ``commit_handover``, the new
+                       registers and counters, ``DGL_WIN``'s reset at
+                       N = 10, 14 and 16, and transfers with ``rst`` in
+                       their setup or access phase.
 ``unit-exch``          The Delay_Req table with answers out of order, late,
                        duplicated and lost, eviction and expiry, the pending
                        steps removed from t2 and t3, both channels on their
@@ -791,6 +796,9 @@ Target                 What it checks
                        valid flags ageing out after ``EXCH_TIMEOUT`` epochs
                        without an offset, with the offset in and just after
                        the epoch cycle, and returning with the next offset.
+                       A candidate on the reference port pairs a second
+                       master there while the reference channel keeps its
+                       own.
 ``unit-exchm``         Random record streams with the same faults, random
                        commits with latency and identity changes, compared
                        every cycle with the reference model (335 checks, 24
