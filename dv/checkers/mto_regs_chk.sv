@@ -49,8 +49,10 @@ module mto_regs_chk #(
   a_error_in_access :
   assert property (@(posedge clk) disable iff (rst) pslverr |-> psel && penable);
 
+  // An access phase held by the reset is a wait state and may go on after the release
   a_access_after_setup :
-  assert property (@(posedge clk) disable iff (rst) psel && penable |-> $past(psel && !penable));
+  assert property (@(posedge clk) disable iff (rst) psel && penable |->
+                   $past(psel && !penable) || $past(psel && penable && !pready));
 
   // Record FIFO pops
   a_pop_on_read_access :

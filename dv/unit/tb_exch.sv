@@ -2073,6 +2073,59 @@ module tb_exch;
     commit_fresh();
   endtask
 
+  task automatic case_cand_on_ref();
+    logic [15:0] seq;
+    i128_t t3;
+    start_case("candidate on the reference port with a second master");
+    cfg_cand_en = 1'b1;
+    cfg_cand_port = cfg_ref_port;
+    cfg_cand_master_id = {CAND_CLOCK, CAND_PORT};
+    cfg_dly_filt = 4'd0;
+    cfg_dly_gate = 0;
+    cfg_ofs_gate = 0;
+    cfg_asym[32*ref_port()+:32] = 0;
+    commit_fresh();
+    mark();
+
+    // Send one Sync from each master on the shared port
+    sync_pair(q_of(1700, 0), 40 * NS, 2000 * NS, 0, 0, 0, 8, 0);
+    sync_pair(q_of(1700, 1000), -70 * NS, 2000 * NS, 0, 0, 0, 8, 1);
+
+    // Answer one Delay_Req from both masters
+    seq = next_dreq_seq(0);
+    t3  = q_of(1700, 100000);
+    put_tx(ref_port(), rec_tx(seq, ts94(t3)));
+    wait_cycles(8);
+    put_rx(ref_port(), rec_rx(`MTO_MSG_DELAY_RESP, seq, wts(t3 - 40 * NS + 2000 * NS), 94'd0, 0));
+    wait_cycles(8);
+    put_rx(ref_port(), rec_rx(
+           `MTO_MSG_DELAY_RESP, seq, wts(t3 + 70 * NS + 2000 * NS), 94'd0, 0, 0, '0, 1));
+    wait_cycles(8);
+
+    // Send the Syncs that give the offsets
+    sync_pair(q_of(1700, 200000), 40 * NS, 2000 * NS, 0, 0, 0, 8, 0);
+    sync_pair(q_of(1700, 201000), -70 * NS, 2000 * NS, 0, 0, 0, 8, 1);
+    drain();
+
+    check(new_offsets(0) == 1 && last_ofs(0) == 40 * NS, $sformatf(
+          "reference offset %0d from its own master", last_ofs(0)));
+    check(new_offsets(1) == 1 && last_ofs(1) == -70 * NS, $sformatf(
+          "candidate offset %0d from the second master", last_ofs(1)));
+    check($signed(sts_ofs) == 64'(40 * NS) && $signed(sts_cand_ofs) == 64'(-70 * NS),
+          "sts_ofs and sts_cand_ofs keep their own masters");
+    check(sts_mpd == 32'(2000 * 65536) && sts_cand_mpd == 32'(2000 * 65536), $sformatf(
+          "sts_mpd %0d and sts_cand_mpd %0d", sts_mpd, sts_cand_mpd));
+    check(sts_ref_valid && sts_cand_valid, "both channels valid on one port");
+    expect_counts("shared port, reference filters the second master", 3, 0, 0, 0, 0, 0, 0, 1, 0,
+                  0, 0);
+    expect_counts("shared port, candidate filters the reference master", 3, 0, 0, 0, 0, 0, 0, 1,
+                  0, 0, 1);
+
+    cfg_cand_en = 1'b0;
+    cfg_cand_port = 3'd2;
+    commit_fresh();
+  endtask
+
   task automatic cand_seed(input i128_t t, input i128_t offset);
     sync_pair(t, offset, 2000 * NS, 0, 0, 0, 8, 1);
     delay_pair(t + 100000 * NS, offset, 2000 * NS, 0, 8, 1);
@@ -2824,6 +2877,7 @@ module tb_exch;
     case_random(20000);
     case_record_before_restart();
     case_ofs_age();
+    case_cand_on_ref();
     drain();
     check(model_checks > 1000, $sformatf("model compared %0d active cycles", model_checks));
     $display("tb_exch: model compared %0d active cycles", model_checks);

@@ -424,6 +424,7 @@ module tb_regs;
   int                      tx_level_seen    [            P];
 
   // Setup-phase expectations for the following access phase
+  bit                      setup_seen;
   bit              [ 31:0] exp_rdata;
   bit              [P-1:0] exp_rx_pop;
   bit              [P-1:0] exp_tx_pop;
@@ -459,6 +460,7 @@ module tb_regs;
   bit                      m_prev_holdover;
   int                      irq_cycles;
   bit                      in_reset;
+  int                      lost_transfers;
 
   // Traffic switches
   bit                      fifo_traffic;
@@ -991,6 +993,20 @@ module tb_regs;
     if (pready !== 1'b1) model_error("pready low in the access phase");
   endfunction
 
+  // Access phase of a transfer whose setup phase the core reset took
+  function automatic void lost_access();
+    if (pready !== 1'b1 || pslverr !== 1'b0 || prdata !== 32'd0) begin
+      model_error($sformatf(
+                  "lost transfer at %03h: pready %b pslverr %b prdata %08h, expected 1 0 0",
+                  paddr,
+                  pready,
+                  pslverr,
+                  prdata
+                  ));
+    end
+    lost_transfers++;
+  endfunction
+
   always @(posedge clk) begin
     cycle++;
     if (cycle > WATCHDOG) $fatal(1, "tb_regs: watchdog expired at cycle %0d", cycle);
@@ -998,6 +1014,7 @@ module tb_regs;
       if (pready !== 1'b0) model_error("pready high during reset");
       if (in_reset && irq !== 1'b0) model_error("irq high after a reset edge");
       in_reset = 1'b1;
+      setup_seen = 1'b0;
       model_reset();
     end else begin
       bit access;
@@ -1028,6 +1045,7 @@ module tb_regs;
       if (psel && !penable) begin
         int a;
         a          = int'(paddr);
+        setup_seen = 1'b1;
         exp_rdata  = pwrite ? 32'd0 : expected_read(a);
         exp_rx_pop = 0;
         exp_tx_pop = 0;
@@ -1052,7 +1070,9 @@ module tb_regs;
       m_handover_pulse = m_pstep_next.handover;
       if (pstep_valid) psteps_seen++;
       if (commit_handover) handovers_seen++;
-      if (access) model_access();
+      if (access && setup_seen) model_access();
+      else if (access) lost_access();
+      if (access) setup_seen = 1'b0;
       if (apply) begin
         foreach (m_sh[a]) m_act[a] = m_sh[a];
         m_gen++;
@@ -1822,6 +1842,118 @@ module tb_regs;
   endtask
 
 
+  // Transfer driven by hand against a core reset of four cycles
+  localparam int RESET_IN_ACCESS = 0;
+  localparam int RESET_IN_SETUP = 1;
+  localparam int SETUP_AFTER_RESET = 2;
+
+  task automatic reset_transfer(int mode, bit write, int a, bit [31:0] data,
+                                output bit [31:0] rdata, output bit err);
+    string what = $sformatf("%s %03h, reset %s", write ? "write" : "read", a,
+                            mode == RESET_IN_ACCESS ? "in the access phase" :
+                            mode == RESET_IN_SETUP ? "in the setup phase" :
+                            "just before the setup phase");
+
+    // Raise the reset ahead of the transfer
+    @(negedge clk);
+    if (mode != RESET_IN_ACCESS) begin
+      rst = 1'b1;
+      repeat (3) @(negedge clk);
+      if (mode == SETUP_AFTER_RESET) begin
+        rst = 1'b0;
+      end
+    end
+
+    // Setup phase
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = 12'(a);
+    pwdata  = write ? data : 32'd0;
+    pstrb   = write ? 4'hF : 4'h0;
+    @(negedge clk);
+
+    // Access phase, held by the reset or released with it
+    penable = 1'b1;
+    if (mode == RESET_IN_ACCESS) begin
+      rst = 1'b1;
+      repeat (4) begin
+        @(posedge clk);
+        check(pready === 1'b0, $sformatf("%s: pready low while the reset holds", what));
+      end
+      @(negedge clk);
+    end
+    rst = 1'b0;
+    @(posedge clk);
+    check(pready === 1'b1, $sformatf("%s: pready high in the first access cycle", what));
+    rdata = prdata;
+    err   = pslverr;
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    apb_end = $time;
+  endtask
+
+  task automatic test_apb_reset();
+    bit [31:0] d;
+    bit        e;
+    int        id = addr_of("ID");
+    int        domain = addr_of("DOMAIN");
+    int        enable = addr_of("IRQ_ENABLE");
+    int        unmapped = 0;
+    $display("tb_regs: core reset during an APB transfer");
+    while (regs.exists(unmapped)) unmapped += 4;
+    hold_fifos = 1;
+    @(negedge clk);
+    clear_status();
+    for (int p = 0; p < P; p++) begin
+      rxq[p].delete();
+      txq[p].delete();
+    end
+
+    // Reset in the access phase loses the transfer
+    reset_transfer(RESET_IN_ACCESS, 0, id, 0, d, e);
+    check(!e && d == 0, $sformatf("ID read across a reset: prdata %08h pslverr %b", d, e));
+    reset_transfer(RESET_IN_ACCESS, 0, unmapped, 0, d, e);
+    check(!e && d == 0, $sformatf("unmapped read across a reset: prdata %08h pslverr %b", d, e));
+    reset_transfer(RESET_IN_ACCESS, 1, enable, 32'hFFFF_FFFF, d, e);
+    check(!e, "IRQ_ENABLE write across a reset without pslverr");
+    read_expect(enable, 32'd0, "IRQ_ENABLE write lost to the reset");
+    reset_transfer(RESET_IN_ACCESS, 1, domain, 32'h0000_005A, d, e);
+    check(!e, "DOMAIN write across a reset without pslverr");
+    reset_transfer(RESET_IN_ACCESS, 1, addr_of("COMMIT"), 32'd1, d, e);
+    check(!e, "commit request across a reset without pslverr");
+    test_reset();
+
+    // Reset in the setup phase loses the transfer too
+    reset_transfer(RESET_IN_SETUP, 0, id, 0, d, e);
+    check(!e && d == 0, $sformatf("ID read set up in reset: prdata %08h pslverr %b", d, e));
+    reset_transfer(RESET_IN_SETUP, 1, addr_of("SERVO_STS"), 32'd1, d, e);
+    check(!e, "read-only write set up in reset without pslverr");
+    reset_transfer(RESET_IN_SETUP, 1, domain, 32'h0000_005A, d, e);
+    check(!e, "DOMAIN write set up in reset without pslverr");
+    read_expect(domain, 32'd0, "DOMAIN write lost to the reset");
+    reset_transfer(RESET_IN_SETUP, 1, addr_of("COMMIT"), 32'd1, d, e);
+    read_expect(addr_of("COMMIT_STS"), 32'd0, "commit request lost to the reset");
+
+    // Setup phase in the first cycle after the reset is served
+    reset_transfer(SETUP_AFTER_RESET, 0, id, 0, d, e);
+    check(!e && d == regs[id].reset, $sformatf(
+          "ID read set up after the reset: prdata %08h pslverr %b", d, e));
+    reset_transfer(SETUP_AFTER_RESET, 1, domain, 32'h0000_005A, d, e);
+    check(!e, "DOMAIN write set up after the reset accepted");
+    read_expect(domain, 32'h0000_005A, "DOMAIN written after the reset");
+    reset_transfer(SETUP_AFTER_RESET, 1, addr_of("SERVO_STS"), 32'd1, d, e);
+    check(e, "read-only write set up after the reset refused");
+    reset_transfer(SETUP_AFTER_RESET, 0, unmapped, 0, d, e);
+    check(e && d == 0, $sformatf(
+          "unmapped read set up after the reset: prdata %08h pslverr %b", d, e));
+    check(lost_transfers == 9, $sformatf(
+          "model saw %0d transfers lost to a reset", lost_transfers));
+    hold_fifos = 0;
+  endtask
+
+
   //--------------------------------------------------------------------------
   // Candidate channel status and the pending step
   //--------------------------------------------------------------------------
@@ -2143,6 +2275,19 @@ module tb_regs;
       write_field("REF_PORT", "PORT", 1);
       pstep_case("qualified with equal offsets", 1, 1, 64'd777, 64'd777, 1, 64'd0);
       check(handovers_seen > 0, "handover seen");
+
+      // Candidate on the reference port, with the reference master moved to the candidate's
+      write_field("MASTER_PORT", "PORT_NUMBER", 2);
+      set_reference(1, 1, 1);
+      write_field("MASTER_PORT", "PORT_NUMBER", 1);
+      write_field("TX_LAT", "LAT", 10, 1);
+      begin
+        int handovers_before = handovers_seen;
+        pstep_case("candidate on the reference port, s = 5", 1, 1, 64'd400, 64'd1000, 1,
+                   -64'sd5 * 65536);
+        check(handovers_seen == handovers_before,
+              "no handover with the candidate on the reference port");
+      end
       test_stale_candidate();
 
       // Saturation at the 48-bit boundary of the amount in 2^-16 ns
@@ -2689,6 +2834,7 @@ module tb_regs;
     test_irq_special();
     test_random(6000);
     test_core_reset();
+    test_apb_reset();
 
     check(model_errors == 0, $sformatf("reference model agrees on every cycle (%0d cycles)", cycle
           ));

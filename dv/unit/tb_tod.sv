@@ -313,6 +313,62 @@ module tb_tod;
     n = 30'(sub >> 32);
   endfunction
 
+  // Width changes while a pulse is high
+  typedef struct {
+    string name;
+    int run;
+    int rise_width;
+    int change_at;
+    int new_width;
+    int want;
+    int want_next;
+    int stage;
+    int done;
+  } probe_t;
+
+  probe_t pps_probe = '{name: "PPS", default: 0};
+  probe_t per_probe = '{name: "periodic", default: 0};
+
+  task automatic probe_arm(inout probe_t pr, input int change_at, input int new_width);
+    check(pr.stage == 0, $sformatf("%s width probe armed while the last one runs", pr.name));
+    pr.change_at = change_at;
+    pr.new_width = new_width;
+  endtask
+
+  // Measure each pulse and judge the one with the change and the one after it
+  task automatic probe_observe(inout probe_t pr, input bit level, input int width);
+    if (level) begin
+      if (pr.run == 0) pr.rise_width = width;
+      pr.run++;
+    end else if (pr.run > 0) begin
+      if (pr.stage == 1) begin
+        check(pr.run == pr.want, $sformatf(
+              "%s pulse with its width changed to %0d in high cycle %0d lasted %0d, expected %0d",
+              pr.name, pr.want_next, pr.change_at, pr.run, pr.want));
+        pr.stage = 2;
+      end else if (pr.stage == 2) begin
+        check(pr.run == pr.want_next, $sformatf(
+              "%s pulse after the width change lasted %0d, expected %0d", pr.name, pr.run,
+              pr.want_next));
+        $display("tb_tod: cycle %0d %s width change mid-pulse: %0d then %0d cycles", cycle,
+                 pr.name, pr.want, pr.run);
+        pr.stage = 0;
+        pr.change_at = 0;
+        pr.done++;
+      end
+      pr.run = 0;
+    end
+  endtask
+
+  // Take the new width when the armed high cycle comes
+  function automatic bit probe_fire(inout probe_t pr, input bit level);
+    if (!level || pr.stage != 0 || pr.change_at == 0 || pr.run != pr.change_at) return 0;
+    pr.want = pr.rise_width;
+    pr.want_next = pr.new_width;
+    pr.stage = 1;
+    return 1;
+  endfunction
+
   // ------------------------------------------------------------------
   // Stimulus state
 
@@ -617,6 +673,8 @@ module tb_tod;
             ));
       if (pps_left > 0) pps_left--;
       if (per_left > 0) per_left--;
+      probe_observe(pps_probe, pps, int'(cfg_pps_width));
+      probe_observe(per_probe, per_out, int'(cfg_per_width));
 
       if (failed > 20) $fatal(1, "tb_tod: too many failures");
 
@@ -773,6 +831,14 @@ module tb_tod;
         end
         default: ;
       endcase
+      // Change the widths while a pulse is high
+      if (cycle == 200) probe_arm(pps_probe, 5, 2);
+      if (cycle == 12000) probe_arm(pps_probe, 1, 30);
+      if (cycle == 18100) probe_arm(per_probe, 3, 12);
+      if (cycle == 39100) probe_arm(per_probe, 1, 4);
+      if (probe_fire(pps_probe, pps)) cfg_pps_width = 24'(pps_probe.new_width);
+      if (probe_fire(per_probe, per_out)) cfg_per_width = 16'(per_probe.new_width);
+
       // Raise the generation one cycle ahead of its step, as the commit does
       if ((cycle == next_step || cycle == next_pstep) && !gen_ahead) begin
         if (cycle == next_step) next_step++;
@@ -882,6 +948,9 @@ module tb_tod;
 
     // Coverage of the scenario
     check(pps_fires >= 4, $sformatf("PPS fired %0d times", pps_fires));
+    check(pps_probe.done == 2 && per_probe.done == 2, $sformatf(
+          "width changes judged on %0d PPS and %0d periodic pulses, expected 2 each",
+          pps_probe.done, per_probe.done));
     check(per_fires >= 8, $sformatf("periodic output fired %0d times", per_fires));
     check(slew_windows > 0, "no epoch came within one share of the slew bound");
     check(pend_windows > 0, "no epoch at the slew bound while a pending step drained");
