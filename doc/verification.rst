@@ -1014,7 +1014,10 @@ reads ``SERVO_STS``, ``GEN``, ``IRQ_STATUS``, ``PHASE_ERR``, ``FFW``,
 levels and the records. The tests hand their own accesses to this process,
 which runs them between the epoch reads. Every access goes through one call
 of the bus task, because each expanded copy of that task adds delayed
-assignments that the simulator commits at every clock edge.
+assignments that the simulator commits at every clock edge. The bus task and
+the FIFO service worker take one caller at a time. An access started while
+another is in flight stops the simulation with a fatal error that names the
+handshake.
 
 From the reads of two epochs in a row the process checks the following.
 

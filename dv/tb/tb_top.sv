@@ -2,6 +2,8 @@
 
 `timescale 1fs / 1fs
 
+`include "tb_handshake.svh"
+
 module tb_top #(
     parameter int NUM_PORTS     = 4,
     parameter int DDMTD_LOG2N   = 14,
@@ -304,8 +306,7 @@ module tb_top #(
   // Run APB4 transfers in one driver process. Every task is inlined into its
   // caller when verilated, so the bus sequence lives here once and the tasks
   // below only hand a request over.
-  bit        apb_req = 0;
-  bit        apb_done = 0;
+  `HANDSHAKE_DECLARE(apb)
   bit        apb_write;
   bit        apb_want_ok;
   bit [11:0] apb_addr;
@@ -314,7 +315,7 @@ module tb_top #(
   bit        apb_err;
 
   always begin
-    wait (apb_req);
+    `HANDSHAKE_ACCEPT(apb)
 
     // Drive the setup and access phases, sampling the read data mid-access
     @(posedge clk);
@@ -343,22 +344,17 @@ module tb_top #(
       else check(0, $sformatf("read 0x%03x accepted without PSLVERR", apb_addr));
     end
 
-    // Release the caller in the same time step
-    apb_done = 1;
-    wait (!apb_req);
-    apb_done = 0;
+    `HANDSHAKE_RELEASE(apb)
   end
 
   task automatic apb_xfer(input bit write, input bit [11:0] addr, input bit [31:0] wdata,
                           input bit want_ok);
+    `HANDSHAKE_CLAIM(apb)
     apb_write = write;
     apb_addr = addr;
     apb_wdata = wdata;
     apb_want_ok = want_ok;
-    apb_req = 1;
-    wait (apb_done);
-    apb_req = 0;
-    wait (!apb_done);
+    `HANDSHAKE_CALL(apb)
   endtask
 
   task automatic apb(input bit write, input bit [11:0] addr, input bit [31:0] wdata,
@@ -542,29 +538,24 @@ module tb_top #(
   localparam int WORK_FAULT_SERVICE = 1;
   localparam int WORK_REPORT = 2;
   localparam int WORK_LOSS_SERVICE = 3;
-  bit work_req = 0;
-  bit work_done = 0;
+  `HANDSHAKE_DECLARE(work)
   int work_cmd;
 
   always begin
-    wait (work_req);
+    `HANDSHAKE_ACCEPT(work)
     case (work_cmd)
       WORK_SERVICE:       service_body();
       WORK_FAULT_SERVICE: fault_service_body();
       WORK_LOSS_SERVICE:  loss_service_body();
       default:            report_status_body();
     endcase
-    work_done = 1;
-    wait (!work_req);
-    work_done = 0;
+    `HANDSHAKE_RELEASE(work)
   end
 
   task automatic work(int cmd);
+    `HANDSHAKE_CLAIM(work)
     work_cmd = cmd;
-    work_req = 1;
-    wait (work_done);
-    work_req = 0;
-    wait (!work_done);
+    `HANDSHAKE_CALL(work)
   endtask
 
   task automatic service();

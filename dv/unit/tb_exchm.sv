@@ -1,6 +1,7 @@
 // Exchange unit testbench
 
 `include "mto_defs.vh"
+`include "tb/tb_handshake.svh"
 
 module tb_exchm;
   import mto_model_pkg::*;
@@ -170,14 +171,13 @@ module tb_exchm;
   logic nx_epoch;
 
   // Pack records in one worker process, for the same reason as the step below
-  bit   put_req = 0;
-  bit   put_done = 0;
+  `HANDSHAKE_DECLARE(put)
   bit   put_is_tx;
   int   put_port;
   msg_t put_msg;
 
   always begin
-    wait (put_req);
+    `HANDSHAKE_ACCEPT(put)
     if (put_is_tx) begin
       if (nx_tx_valid[put_port])
         $fatal(1, "tb_exchm: two TX records on port %0d in one cycle", put_port);
@@ -189,19 +189,15 @@ module tb_exchm;
       nx_rx_valid[put_port] = 1;
       nx_rx_rec[put_port]   = rx_pack(put_msg);
     end
-    put_done = 1;
-    wait (!put_req);
-    put_done = 0;
+    `HANDSHAKE_RELEASE(put)
   end
 
   task automatic put(bit is_tx, int port, msg_t m);
+    `HANDSHAKE_CLAIM(put)
     put_is_tx = is_tx;
     put_port = port;
     put_msg = m;
-    put_req = 1;
-    wait (put_done);
-    put_req = 0;
-    wait (!put_done);
+    `HANDSHAKE_CALL(put)
   endtask
 
   task automatic put_rx(int port, msg_t m);
@@ -291,22 +287,17 @@ module tb_exchm;
   // Advance cycles in one worker process. Every task is inlined into its
   // caller when verilated, and one copy of the step at each of its call
   // sites made a C++ function too large to compile quickly.
-  bit step_req = 0;
-  bit step_done = 0;
+  `HANDSHAKE_DECLARE(step)
 
   always begin
-    wait (step_req);
+    `HANDSHAKE_ACCEPT(step)
     step_body();
-    step_done = 1;
-    wait (!step_req);
-    step_done = 0;
+    `HANDSHAKE_RELEASE(step)
   end
 
   task automatic step();
-    step_req = 1;
-    wait (step_done);
-    step_req = 0;
-    wait (!step_done);
+    `HANDSHAKE_CLAIM(step)
+    `HANDSHAKE_CALL(step)
   endtask
 
   // Advance one cycle with the inputs set so far
