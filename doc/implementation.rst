@@ -125,43 +125,40 @@ ABC has already placed on the reset nets are still timed.
 Results
 ~~~~~~~
 
-The default build was measured with ``make synth`` at commit ``1cc89e4``
-with the RTL of the working tree at the time of the run, before the one-step
-editor (``mto_txts_edit.v``) entered ``rtl/txts.f``. Every clock meets
-setup at the slow corner before placement. The netlist has ideal wires, so
-the margins will shrink after placement.
+The default build was measured with ``make synth`` at commit ``7f2f3f0``.
+Every clock meets setup at the slow corner before placement. The netlist has
+ideal wires, so the margins will shrink after placement. The later RTL
+changes (the outlier gate and address decode moved into modules of their
+own, resets on a few more control flops, and elaboration guards on the FIFO
+depths) have not been synthesized.
 
 =====================================  ==============================
 Figure                                 Value
 =====================================  ==============================
-Cells                                  387,441
-Flops (``DFFHQx4``, ``DFFLQx4``)       69,871
-Area                                   56,768 um2
-Flop area                              25,468 um2
+Cells                                  449,046
+Flops (``DFFHQx4``, ``DFFLQx4``)       82,425
+Area                                   66,197 um2
+Sequential area                        30,044 um2
 ``fakeregfile_64x64`` macros           0
-Worst setup slack, ``clk``             690.4 ps
+Worst setup slack, ``clk``             386.0 ps
 Worst setup slack, ``hclk``            63.6 ps
-Worst setup slack, each ``rx_clk``     47.8 ps
-Worst setup slack, ``reset`` group     258.3 ps
+Worst setup slack, each ``rx_clk``     52.0 ps
+Worst setup slack, ``reset`` group     224.5 ps
 Worst minimum-delay slack, BC          -29.8 ps
 =====================================  ==============================
 
 The ``hclk`` and ``rx_clk`` figures are set by the sampler and Gray copy
 bounds, not by logic. The worst ``clk`` paths are:
 
-=====================  ========================  =========================  ==========
-Unit                   Start                     End                        Slack (ps)
-=====================  ========================  =========================  ==========
-``mto_tod``            ``p3_ns_reg[0]``          ``p4_sec_reg[47]``         690.4
-``mto_ddmtd_tracker``  ``phase[0]`` (port 1)     ``phase[42]`` (port 1)     721.7
-``mto_ddmtd_tracker``  ``rate[2]`` (port 2)      ``phase[45]`` (port 2)     736.6
-``mto_txts``           ``cap_ts_reg[0]``         ``sum_nsf_reg[44]``        749.3
-                       (port 1)                  (port 3)
-``mto_tod``            ``move_neg_reg[2]``       ``move_pp1_reg[44]``       753.7
-=====================  ========================  =========================  ==========
-
-The ``u_txts`` path crosses ports because Yosys merges the identical capture
-registers of the ports, which all take ``tod_la``.
+=====================  ==========================  ==========================  ==========
+Unit                   Start                       End                         Slack (ps)
+=====================  ==========================  ==========================  ==========
+``mto_ddmtd_tracker``  ``phase[1]`` (port 2)       ``phase[45]`` (port 2)      386.0
+``mto_tod``            ``move_neg_reg[7]``         ``move_pp2_reg[44]``        386.9
+``mto_regs`` to        ``act_reg[512]``            ``u_slew.pshare_reg[2]``    391.3
+``mto_tod_slew``
+``mto_tod``            ``move_neg_reg[7]``         ``move_pp1_reg[44]``        393.5
+=====================  ==========================  ==========================  ==========
 
 The only failing check is the minimum bound of the Gray copies at the fast
 corner. The clock-to-Q of ``gray_rise`` and ``gray_fall`` plus the reset
@@ -173,9 +170,10 @@ Size for place and route
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 The default build is about ten times the 40,000 cells that a place and
-route run can take, and one port alone does not fit either. A hierarchical synthesis
-of ``NUM_PORTS`` = 1 and ``TS_FIFO_DEPTH`` = 8, which already contains the
-one-step editor, gives these sizes:
+route run can take, and one port alone does not fit either. A hierarchical
+synthesis of ``NUM_PORTS`` = 1 and ``TS_FIFO_DEPTH`` = 8, run once outside
+the make targets on an earlier release that already contained the one-step
+editor, gave these sizes:
 
 ========================  =======
 Unit                      Cells
