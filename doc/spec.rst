@@ -1968,9 +1968,10 @@ Bus timing
 
 The address is decoded and the read data are registered in the setup phase
 (``s_apb_psel`` high, ``s_apb_penable`` low). A read therefore returns the
-state of the setup cycle. Every side effect (a shadow write, a commit
-request, a capture, a record pop, an interrupt clear or enable write) takes
-place at the end of the access phase.
+state of the setup cycle. The decode is the combinational submodule
+``mto_regs_decode``, and ``mto_regs`` holds its results in flops. Every side
+effect (a shadow write, a commit request, a capture, a record pop, an
+interrupt clear or enable write) takes place at the end of the access phase.
 ``s_apb_pready`` is the inverse of ``rst``, so a transfer never waits once
 reset has been released.
 
