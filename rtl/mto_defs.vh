@@ -102,11 +102,11 @@
 `define MTO_TX_LAT 13
 
 // Interrupt register selects of the APB decode
-`define MTO_IRQ_SEL_STATUS      0
-`define MTO_IRQ_SEL_ENABLE      1
+`define MTO_IRQ_SEL_STATUS 0
+`define MTO_IRQ_SEL_ENABLE 1
 `define MTO_IRQ_SEL_FIFO_STATUS 2
 `define MTO_IRQ_SEL_FIFO_ENABLE 3
-`define MTO_IRQ_SELS            4
+`define MTO_IRQ_SELS 4
 
 // Core cycle counter sampled by the RX domain
 `define MTO_CCNT_W 6

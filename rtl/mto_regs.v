@@ -307,29 +307,29 @@ module mto_regs #(
   mto_regs_pstep #(
       .NUM_PORTS(NUM_PORTS)
   ) u_pstep (
-      .clk            (clk),
-      .rst            (rst),
-      .apply          (apply),
-      .ref_port_new   (sh_reg[`MTO_RM_SH_REF_PORT_PORT]),
-      .port_shadow    (psh_reg),
-      .port_next      (pact_next),
-      .ref_port_old   (act_reg[`MTO_RM_SH_REF_PORT_PORT]),
-      .cand_en_old    (act_reg[`MTO_RM_SH_CAND_CTRL_ENABLE]),
-      .cand_port_old  (act_reg[`MTO_RM_SH_CAND_CTRL_PORT]),
-      .master_id_new  ({
+      .clk(clk),
+      .rst(rst),
+      .apply(apply),
+      .ref_port_new(sh_reg[`MTO_RM_SH_REF_PORT_PORT]),
+      .port_shadow(psh_reg),
+      .port_next(pact_next),
+      .ref_port_old(act_reg[`MTO_RM_SH_REF_PORT_PORT]),
+      .cand_en_old(act_reg[`MTO_RM_SH_CAND_CTRL_ENABLE]),
+      .cand_port_old(act_reg[`MTO_RM_SH_CAND_CTRL_PORT]),
+      .master_id_new({
         sh_reg[`MTO_RM_SH_MASTER_ID_HI_CLOCK_ID_HI],
         sh_reg[`MTO_RM_SH_MASTER_ID_LO_CLOCK_ID_LO],
         sh_reg[`MTO_RM_SH_MASTER_PORT_PORT_NUMBER]
       }),
       .cand_master_old(cfg_cand_master_id),
-      .ph_ok          (sts_ph_ok),
-      .sts_ofs        (sts_ofs),
-      .sts_cand_ofs   (sts_cand_ofs),
-      .sts_cand_valid (sts_cand_valid),
-      .sts_ref_valid  (sts_ref_valid),
+      .ph_ok(sts_ph_ok),
+      .sts_ofs(sts_ofs),
+      .sts_cand_ofs(sts_cand_ofs),
+      .sts_cand_valid(sts_cand_valid),
+      .sts_ref_valid(sts_ref_valid),
       .commit_handover(commit_handover),
-      .pstep_valid    (pstep_valid),
-      .pstep_add      (pstep_add)
+      .pstep_valid(pstep_valid),
+      .pstep_add(pstep_add)
   );
 
   // Commit status
