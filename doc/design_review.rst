@@ -359,10 +359,14 @@ already name.
        four ports from +20 and -20 ppm (aligned 9.1 and 5.8 ms, PPS -9.6
        and -0.7 ps, timestamps peak 11.0 ps). From +20 ppm at N = 16 with
        a two-step master the servo locked 14.6 ms and aligned 64.8 ms
-       after the enable (PPS 9.4 ps, timestamps peak 7.3 ps). Alignment of
-       a residue near half a cycle takes 256 epochs (43 ms) at 5 ps per
-       epoch. The one-step run from +20 ppm locked in 14.9 ms but has not
-       been run to its alignment, which is in the known issues.
+       after the enable (PPS 9.4 ps, timestamps peak 7.3 ps), and with a
+       one-step master it locked 14.9 ms and aligned 64.8 ms after the
+       enable (PPS 9.0 ps, timestamps peak 7.0 ps). Alignment of a residue
+       near half a cycle takes 256 epochs (43 ms) at 5 ps per epoch. With
+       eight ports and 64-entry FIFOs at N = 16 from -20 ppm the servo
+       aligned 15.8 ms after the enable (PPS -2.7 ps, timestamps peak
+       27.8 ps), and a line-rate burst on every port gave exactly one
+       record per event frame.
    * - C5
      - No timestamp accuracy figure existed at N = 14, the default build.
      - major
@@ -422,3 +426,25 @@ already name.
        ``ALIGN_MAX``/alpha, and the testbench programs 80 ps.
      - ``top-lock_m20_2step`` on seeds 1 and 4 to 6, and every closed-loop
        test on the new value.
+   * - C10
+     - At N = 16 the alignment ramp charges the time loop's integrator with
+       the ramp rate, so the phase passes the target when the ramp ends. The
+       residue of the -20 ppm runs went from 226 ps through zero to -56 ps,
+       and the timestamps in the first milliseconds after alignment were 15
+       to 21 ps off the master on average.
+     - minor
+     - None yet. Every figure is within its target. Feeding the alignment
+       rate forward into the FFW would remove the overshoot and allow a
+       larger ``ALIGN_MAX``. It is in the known issues.
+     - ``top-lock_m20_2step_p1_n16_d8`` and ``top-lock_m20_2step_p8_n16_d64``
+       in ``make long``.
+   * - C11
+     - The interface did not give the outcome of a core reset during an APB
+       transfer, of a switchover candidate on the reference port, or of a
+       pulse width committed while the pulse is high.
+     - minor
+     - ``doc/interface.rst`` now gives each outcome. A transfer caught by
+       the reset completes after it without an error and changes nothing,
+       a candidate on the reference port is legal and is never a
+       switchover, and a new width applies from the next pulse.
+     - ``unit-regs``, ``unit-exch`` and ``unit-tod`` directed cases.

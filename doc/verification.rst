@@ -660,33 +660,43 @@ Test                             Simulated  Wall   Result
                                                    1864 records, 1.2, -12.5,
                                                    14.4 (5.8 rms). No loss of
                                                    lock or alignment.
-``lock_p20_2step_p1_n10_d8``     3583 us    538 s  Passes. Aligned after 302 us.
-                                                   RX 0.2, -7.3, 15.5. TX 0.2,
-                                                   -4.4, 12.0.
-``linerate_p1_n10_d8``           539 us     136 s  Not run since the
-                                                   testbench fix below
-``linerate_p1_n10_d8_apbgap``    342 us     103 s  Passes. 20 records per FIFO,
-                                                   peak level 7 of 8. RX 18.8,
-                                                   17.1, 19.6. TX 17.3, 16.8,
-                                                   17.8.
-``lock_p20_2step_p8_n10_d64``    3583 us    514 s  Passes. Aligned after 304 us.
-                                                   RX 0.1, -7.5, 13.7. TX 0.2,
-                                                   -5.4, 11.7.
-``linerate_p8_n10_d64``          543 us     82 s   Not run since the
-                                                   testbench fix below
-``linerate_p8_n10_d64_apbgap``   377 us     64 s   Passes. 68 records per FIFO,
-                                                   peak level 62 of 64. RX 15.1,
-                                                   13.5, 17.3. TX 14.7, 13.6,
-                                                   16.3.
 ===============================  =========  =====  ==============================
 
-The back-to-back reads first failed because the testbench released
-``s_apb_psel`` and set it for the next read with nonblocking assignments from
-two task calls in one time step, and the simulator applied them out of order,
-so the block saw no setup phase. The firmware model now drives the bus on the
-falling edge and releases it 1 fs after the access edge, and the rows above
-marked as passing were run after that change. The register file itself
-handles back-to-back transfers, which ``unit-regs`` also checks.
+The ``make long`` runs below ran alongside other work, so the table gives no
+wall times. Timestamp errors are mean, minimum and maximum in ps.
+
+=================================  =========  ===============================
+Test                               Simulated  Result
+=================================  =========  ===============================
+``lock_p20_2step_p1_n10_d8``       3583 us    Passes. Aligned after 288.6 us.
+                                              RX 0.0, -6.4, 8.3. TX 0.1,
+                                              -4.6, 6.3.
+``lock_p20_2step_p8_n10_d64``      3583 us    Passes, with the same figures
+                                              on port 0.
+``linerate_p1_n10_d8``             326 us     Passes. 20 records per FIFO,
+                                              peak level 2 of 8. RX 12.8,
+                                              12.5, 13.0. TX 10.5, 10.4, 10.7.
+``linerate_p1_n10_d8_apbgap``      326 us     Passes. Peak level 7 of 8, the
+                                              same records and errors.
+``linerate_p8_n10_d64``            233 us     Passes. 68 records per FIFO,
+                                              peak level 59 of 64.
+``linerate_p8_n10_d64_apbgap``     244 us     Passes. Peak level 62 of 64.
+``linerate_overflow_p1_n10_d8``    58 us      Passes. Every FIFO saw 21,
+                                              dropped 13 and kept its first 8.
+``linerate_overflow_p8_n16_d64``   408 us     Passes. Every FIFO saw 133,
+                                              dropped 69 and kept its first
+                                              64.
+``linerate_m20_p8_n16_d64``        23378 us   Passes. Aligned after 23.15 ms
+                                              from -20 ppm, 68 records per
+                                              FIFO, peak level 59 of 64. RX
+                                              2.1, TX 2.8 over 544 records
+                                              each.
+=================================  =========  ===============================
+
+The firmware model serves the FIFOs while it waits for a commit. Without
+that, the first run of ``linerate_p1_n16_d8`` dropped 57 RX and 6 TX records
+during the acquisition at N = 16, where one epoch holds about 32 Syncs, and
+its overflow check failed after a burst that was itself lossless.
 
 Interrupt test
 ~~~~~~~~~~~~~~
