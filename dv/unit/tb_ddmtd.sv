@@ -677,6 +677,13 @@ module tb_ddmtd;
                    (fdet_l[l])) / 1099511.627776);
         end
       end
+      // Samples of lane 3 after its first fdet since a restart
+      if (l == 3 && rejoin_watch) begin
+        if (rejoin_fdet_cyc >= 0 && ph_sample_l[l]) rejoin_samples++;
+        if (ph_ok_l[l] && rejoin_samples < 3 && rejoin_early_cyc < 0) rejoin_early_cyc = cyc;
+        if (ph_ok_l[l] && rejoin_ok_cyc < 0) rejoin_ok_cyc = cyc;
+        if (fdet_valid_l[l] && rejoin_fdet_cyc < 0) rejoin_fdet_cyc = cyc;
+      end
       // Frequency detector
       if (fdet_valid_l[l] && cyc >= fd_from[l] && lane_run[l]) begin
         real fd;
@@ -791,6 +798,34 @@ module tb_ddmtd;
   longint restart_coarse;
   longint restart_fd_n;
   longint restart_fd_bad;
+
+  // Reacquisition of lane 3. After a restart the phase may only return with
+  // the third sample that follows the first fdet, because that fdet seeds the
+  // rate, the next sample sets the phase and two good samples must follow.
+  bit     rejoin_watch = 1'b0;
+  longint rejoin_fdet_cyc;
+  longint rejoin_ok_cyc;
+  longint rejoin_early_cyc;
+  int     rejoin_samples;
+
+  task automatic rejoin_start();
+    rejoin_fdet_cyc  = -1;
+    rejoin_ok_cyc    = -1;
+    rejoin_early_cyc = -1;
+    rejoin_samples   = 0;
+    rejoin_watch     = 1'b1;
+  endtask
+
+  task automatic rejoin_report(string what);
+    rejoin_watch = 1'b0;
+    check(rejoin_fdet_cyc >= 0 && rejoin_early_cyc < 0, $sformatf(
+          "%s: ph_ok only after fdet, a new phase and two good samples (fdet at %0d, ph_ok at %0d, %0d samples)",
+          what,
+          rejoin_fdet_cyc,
+          rejoin_ok_cyc,
+          rejoin_samples
+          ));
+  endtask
 
   // Detector sweep and tracker capture range at N=16, in rounds of three
   // windows. The lanes change just after a window boundary. Detector values
@@ -912,6 +947,7 @@ module tb_ddmtd;
     check(stopped_l[3] && !ph_ok_l[3], "long stop flagged and the phase dropped");
 
     // Restart and watch every merged timestamp until the phase is back
+    rejoin_start();
     restart_n      = 0;
     restart_bad    = 0;
     restart_coarse = 0;
@@ -927,6 +963,7 @@ module tb_ddmtd;
     while (!ph_ok_l[3] && cyc < limit) @(posedge clk);
     $display("[%0d] long stop: phase back %0d cycles after the restart", cyc, cyc - restart_cyc);
     check(ph_ok_l[3], "lane 3 regains its phase after the long stop");
+    rejoin_report("long stop");
     wait_cycle(cyc + 20_000);
     lane_frames[3] = 1'b0;
     wait_cycle(cyc + 100);
@@ -944,6 +981,45 @@ module tb_ddmtd;
           ));
   endtask
 
+
+  // Reset the N=10 helper while lane 3 moves from +20 to +26 ppm. The step
+  // stays below 2^-16, so a tracker that kept its old rate would still see
+  // small residuals and only the wait for a fresh seed shows the restart.
+  // The phase is due five beat edges after the release, because the first
+  // carries no period, the second gives fdet, the third sets the phase and
+  // the last two are the good samples. Each sample reaches the tracker a
+  // deglitch window and about 30 cycles of crossing and multiply latency
+  // after its edge.
+  localparam int HRST_HOLD = 3000;
+  localparam int SAMPLE_LAT = 64;
+
+  task automatic helper_reset();
+    real    beat;
+    longint release_cyc;
+    longint bound;
+    check(ph_ok_l[3] && in_range_l[3], "lane 3 has its phase before the helper reset");
+
+    // Hold the helper in reset for about three beat periods
+    @(posedge hclk10) hrst10 <= 1'b1;
+    $display("[%0d] helper reset: N=10 helper held in reset", cyc);
+    set_lane(3, 26.0e-6);
+    wait_cycle(cyc + HRST_HOLD);
+    check(!ph_ok_l[3], "helper reset clears the phase of lane 3");
+
+    // Release and watch the reacquisition
+    rejoin_start();
+    @(posedge hclk10) hrst10 <= 1'b0;
+    release_cyc = cyc;
+    beat = 1.0 / (1.0 / real'(longint'(1) << lane_n[3]) + lane_d[3]);
+    bound = release_cyc + longint'(5.0 * beat) + longint'(dgl_win10) + SAMPLE_LAT;
+    $display("[%0d] helper reset: released, beat period %0.1f cycles, ph_ok due by %0d", cyc, beat,
+             bound);
+    while (!ph_ok_l[3] && cyc < bound) @(posedge clk);
+    $display("[%0d] helper reset: ph_ok back %0d cycles after the release", cyc, cyc - release_cyc);
+    check(ph_ok_l[3], $sformatf(
+          "lane 3 regains its phase within %0d cycles of the helper reset", bound - release_cyc));
+    rejoin_report("helper reset");
+  endtask
 
   // Sweep the N=16 lanes from -30 to +30 ppm. The points cover the alias
   // side behind the helper, the no-beat band around d = -2^-N, both edges
@@ -1200,6 +1276,7 @@ module tb_ddmtd;
     // End the short subset here, before the N=14 and N=16 results
     if ($test$plusargs("short")) begin
       long_stop();
+      helper_reset();
       check(false_stop == 0, $sformatf("no running port flagged as stopped (%0d cycles)", false_stop
             ));
       check(gray_errors == 0, $sformatf(
