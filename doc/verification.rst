@@ -1583,8 +1583,12 @@ mutant, which eqy rejects.
 The survivors were handled as follows. The lines of M01, M03, M08 and M30
 left the RTL with the reconfiguration work, so those rows are marked
 ``gone``, and a second draw (seed ``1588b``) added M31 to M34, all killed.
-In the last runs, 24 of the 30 live rows were killed, 5 proved equivalent and
-1 waived. M12 and M18 survived once a generation change stopped restarting
+The lines of M16, M19 and M22 left ``mto_exch_gate.v`` when its two outlier
+gates became instances of ``mto_exch_outlier``, so a third draw (seed
+``1588c``) added M35 to M37. M37 survived the short ``tb_ddmtd`` subset at
+first and is killed by its helper reset case, which checks that the phase
+returns only after a fresh ``fdet``. Of the 30 live rows, 25 are killed, 4
+proved equivalent and 1 waived. M12 and M18 survived once a generation change stopped restarting
 the exchange, and are killed by the ``tb_exch`` case that cuts a completing
 Sync short with a restart at every stage of the offset pipeline.
 
@@ -1602,10 +1606,12 @@ M15    ``mto_tod_pulse.v`` 54          Equivalent, proved with PDR
 M17    ``mto_ddmtd_tracker.v`` 100     Equivalent, proved with SAT
 M18    ``mto_exch_chan.v`` 89          Killed by the same restart case as
                                        M12
-M19    ``mto_exch_gate.v`` 253         Equivalent, proved with PDR
+M19    ``mto_exch_gate.v`` 253         Gone (the line left the gate)
 M27    ``mto_servo.v`` 560             Waived, see the table
 M29    ``mto_ram_1r1w.v`` 65           Equivalent, proved with SAT for the
                                        123-bit, 64-entry record FIFO
+M37    ``mto_ddmtd_tracker.v`` 177     Killed by the ``tb_ddmtd`` helper
+                                       reset case of the short subset
 =====  ==============================  =======================================
 
 Reference model

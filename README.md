@@ -80,16 +80,16 @@ checkers are SystemVerilog.
 
 ## Measured results
 
-Every figure below was measured by the make target named with it, on this
-release. The closed-loop tests run with a 5 us fiber each way, 5 ps rms
-recovered-clock jitter and a Sync every 5.3 us, and score every record read
-after the aligned status is set. CI runs every `top-*` and `unit-*` target of
-the table that is not a `make long` run as a pass or fail check. The
-`make long` runs (marked L) ran on the RTL before the last two fixes (the
-error of a switchover from a port without a valid phase, and the age limit of
-the channel offsets), which change nothing that a lock or line-rate test
-exercises. `make synth` (marked S) ran
-before the counter banks of `mto_regs_cnt` were merged into one loop.
+Every figure below was measured by the make target named with it. The
+closed-loop tests run with a 5 us fiber each way, 5 ps rms recovered-clock
+jitter and a Sync every 5.3 us, and score every record read after the aligned
+status is set. CI runs every `top-*` and `unit-*` target of the table that is
+not a `make long` run as a pass or fail check, and the figures of those rows
+come from the CI run on this release. The `make long` runs (marked L) ran to
+their end on commits 7f2f3f0 to cb2e27f of this release. The RTL changes after
+them move the address decode and the outlier gates into modules of their own
+(both proved equivalent with Yosys and eqy) and add resets to idle control
+flops. `make synth` (marked S) ran on commit 7f2f3f0.
 
 | Measurement | Target | Result | Make target |
 |---|---|---|---|
@@ -99,22 +99,23 @@ before the counter banks of `mto_regs_cnt` were merged into one loop.
 | RX and TX timestamps against the true SFD instant | 50 ps for 99.9 %, never 200 ps | none beyond 50 ps, peak 8.3 ps, 2.2 ps and 1.8 ps rms | `top-lock_p20_2step` |
 | Lock from +20 and -20 ppm at N = 14, four ports (L) | as above | aligned 9.10 and 5.75 ms, PPS -9.6 and -0.7 ps, periodic peak 12.6 and 15.2 ps, timestamps peak 11.0 ps | `top-lock_p20_2step_p4_n14_d16`, `top-lock_m20_2step_p4_n14_d16` |
 | Lock from -20 ppm at N = 16, one-step and two-step master (L) | as above | aligned 23.3 and 15.8 ms, PPS -3.8 and -4.6 ps, periodic peak 6.6 and 32.2 ps, timestamps peak 5.7 and 27.8 ps | `top-lock_m20_1step_p1_n16_d8`, `top-lock_m20_2step_p1_n16_d8` |
-| Lock from +20 ppm at N = 16, two-step master (L) | as above | locked 14.6 ms and aligned 64.8 ms after enable, PPS 9.4 ps, periodic output 3.6 ps mean and 9.4 ps peak, timestamps peak 7.3 ps | `top-lock_p20_2step_p1_n16_d8` |
+| Lock from +20 ppm at N = 16, two-step and one-step master (L) | as above | locked @P16L@ and 14.9 ms, aligned @P16A@ and 64.8 ms after enable, PPS @P16PPS@ and 9.0 ps, periodic peak @P16PER@ and 10.1 ps, timestamps peak @P16TS@ and 7.0 ps | `top-lock_p20_2step_p1_n16_d8`, `top-lock_p20_1step_p1_n16_d8` |
+| Lock at P = 8, D = 64, N = 16 from -20 ppm (L) | as above | locked 9.06 ms and aligned 15.77 ms after enable, PPS -2.7 ps, periodic output -20.6 ps mean and 32.2 ps peak, timestamps peak 27.8 ps | `top-lock_m20_2step_p8_n16_d64` |
 | Lock at P = 1, D = 8 and at P = 8, D = 64, N = 10 (L) | as above | both aligned 288.6 us, timestamps peak 8.3 ps | `top-lock_p20_2step_p1_n10_d8`, `top-lock_p20_2step_p8_n10_d64` |
-| RX timestamps with the RX edge held on and swept across a core edge, N = 14 (L) | 50 ps / 200 ps | 8,849 on the reference clock (6.1 ps rms, peak 13.5 ps), 3,744 on port 1's own clock (7.7 ps rms, peak 14.1 ps), 70 TX (peak 11.7 ps) | `top-merge_edge_n14` |
+| RX timestamps with the RX edge held on and swept across a core edge, N = 14 (L) | 50 ps / 200 ps | 8,850 on the reference clock (5.6 ps rms, peak 13.6 ps), 3,744 on port 1's own clock (7.8 ps rms, peak 14.6 ps), 70 TX (peak 11.8 ps) | `top-merge_edge_n14` |
 | RX timestamps with the RX edge held within 10 ps of a core edge and swept, N = 14, loops preset | 50 ps / 200 ps | 2,631 on the reference clock (2.1 ps rms, peak 3.5 ps, 1,668 within 10 ps of a core edge), 1,130 on port 1's own clock (peak 5.7 ps) | `top-merge_preset_n14` |
 | One-step editor latency, edited or not | identical | 13 cycles for every start and terminate word, 20,989 words | `unit-txts` |
 | Edited frames decoded by tshark against the model | all fields | 2,547 frames, 0 mismatches | `pcap-check` |
 | Records of a random malformed TX stream (runts, lost terminates, back-to-back SOFs, error characters) | each record its own frame's TOD | 4,000 frames, every record correct, counters balanced | `unit-txts` |
-| Record conservation at line rate, bursts on every port in both directions | exactly one record each | P = 1 / D = 8: 20 of 20 per direction; P = 8 / D = 64: 68 of 68 per port and direction; overflow drops exactly as predicted (13 at D = 8, 69 at D = 64) | `top-linerate_p1_n10_d8`, `top-linerate_p8_n10_d64`, `top-linerate_overflow_p1_n10_d8`, `top-linerate_overflow_p8_n16_d64` (L) |
-| Reconfiguration while locked: gain, asymmetry, RX and TX latency, switchover, refused commit, commit at a reference loss, rollover during a slew, FFW rate limit reached | no TOD step, at most `SLEW_MAX` per epoch, FFW within `FFW_DMAX` | largest TOD move 8.01 ns per epoch against a 16.01 ns bound, every phase-locked FFW equal to the model, TOD within 5 ps of the plant after settling | `top-reconfig_*` |
+| Record conservation at line rate, bursts on every port in both directions (L) | exactly one record each | P = 1 / D = 8: 20 of 20 per direction at N = 10 and at N = 16 after alignment from +20 ppm; P = 8 / D = 64: 68 of 68 per port and direction at N = 10 and at N = 16 after alignment from -20 ppm; overflow drops exactly as predicted (13 at D = 8, 69 at D = 64) | `top-linerate_p1_n10_d8`, `top-linerate_p1_n16_d8`, `top-linerate_p8_n10_d64`, `top-linerate_m20_p8_n16_d64`, `top-linerate_overflow_p1_n10_d8`, `top-linerate_overflow_p8_n16_d64` |
+| Reconfiguration while locked: gain, asymmetry, RX and TX latency, switchover, refused commit, commit at a reference loss, rollover during a slew, FFW rate limit reached | no TOD step, at most `SLEW_MAX` per epoch, FFW within `FFW_DMAX` | largest TOD move 8.01 ns per epoch against a 16.01 ns bound, every phase-locked FFW equal to the model, TOD within 5 ps of the plant after settling, FFW held at a 0.179 ppm limit in 22 locked epochs | `top-reconfig_*` |
 | Loss of the reference per cause (link, stopped RX clock, frequency out of range, missing phase samples, exchange timeout) | holdover at the rule's epoch, FFW held, clean return | every holdover at the epoch of the rule, held FFW equal to the average, trim frozen, relock and realign within 100 us | `top-loss_*` |
 | Exchange faults from the master (ten kinds) | counted, interrupt raised, lock held | every count and interrupt as the model expects, TOD peak 6.0 ps, FFW steps at most 0.34 of the limit | `top-exch_faults_2step` |
 | Delay_Reqs at more than twice the round-trip rate, answers late and lost | lock held, table counts as the model | 135 Delay_Reqs, 11 evictions and 1 expiry as expected, lock and alignment held | `top-dreq_rate_2step` |
 | Pending step exports and drain, exact against a model | exact | 719,967 checks, 0 failed | `unit-tod` |
-| Delay_Req table, offset age and candidate channel against the reference model | bit-exact | 13,422 directed checks; 335 checks on 24 random streams of 100,000 cycles | `unit-exch`, `unit-exchm` |
-| Cells, default build (4 ports, N = 14, depth 16) (S) | | 449,772 cells, 66,258 um2 | `make synth` |
-| Worst setup slack at the slow corner: clk / hclk / rx_clk (S) | >= 0 | +212.6 ps / +63.6 ps / +50.8 ps | `make synth` |
+| Delay_Req table, offset age and candidate channel against the reference model | bit-exact | 13,455 directed checks; 335 checks on 24 random streams of 100,000 cycles | `unit-exch`, `unit-exchm` |
+| Cells, default build (4 ports, N = 14, depth 16) (S) | | 449,046 cells, 66,197 um2 | `make synth` |
+| Worst setup slack at the slow corner: clk / hclk / rx_clk (S) | >= 0 | +386.0 ps / +63.6 ps / +52.0 ps | `make synth` |
 | Mutants: killed / proved equivalent / waived, of the 30 live rows | | 24 / 5 / 1, with 4 rows gone | `make mutants` |
 | CI wall time, 8 cores | 45 min | 33.2 min, all 45 test targets, 30 mutants and 2,547 pcap frames passing | `.ci/run` |
 
@@ -124,16 +125,18 @@ one port and a record FIFO depth of 8 (`doc/implementation.rst`).
 
 ## Known issues
 
-Tests listed in `dv/tests/known_fail.txt` run in CI without failing it.
+Tests listed in `dv/tests/known_fail.txt` are expected to fail, and
+`make test` reports them without failing.
 
 | Item | Reason |
 |---|---|
-| `top-acq_p150_2step` fails (long list) | The FLL hands over at \|d\| < 2^-N/8, 122 ppm at N = 10, and the phase loop cannot pull in the rest. Offsets within the 20 ppm requirement lock. |
-| Alignment time at N = 16 | Alignment moves the setpoint by at most `ALIGN_MAX` per epoch, and the unlock rule of the user guide keeps that at 5 ps with the testbench's gains, so a residue near half a cycle takes 256 epochs, 43 ms at N = 16. From +20 ppm the two-step run aligned 64.8 ms after the enable. The one-step run from +20 ppm locked in 14.9 ms, but no run of it has reached the alignment (the 60 ms run ended first, and its 90 ms rerun did not fit in the time available). |
+| `top-acq_p150_2step` fails (long list) | The FLL hands over at \|d\| < 2^-N/8, 122 ppm at N = 10, and the phase loop cannot pull in the rest. Offsets within the 20 ppm requirement lock. It was run again on this release and still fails. |
+| Alignment time and overshoot at N = 16 | Alignment moves the setpoint by at most `ALIGN_MAX` per epoch, and the unlock rule of the user guide keeps that at 5 ps with the testbench's gains, so a residue near half a cycle takes 256 epochs, 43 ms at N = 16. From +20 ppm both runs aligned about 64.8 ms after the enable. During the ramp the time loop's integrator takes up the ramp rate, and when the ramp ends it carries the phase past the target. The status lines of the -20 ppm runs at N = 16 show the residue passing zero by up to 56 ps, and in the measurement window that follows alignment the timestamps and periodic output are off the master by 15 to 21 ps on average, within the targets. Feeding the alignment rate forward into the FFW would remove both and allow a faster `ALIGN_MAX`. |
 | Ports in the no-beat band | A port whose frequency is within about 2^-N/4 of the helper clock (d near -2^-N) has no beat, so its records are flagged coarse. |
 | Gray copy minimum delay | The SDC bound on the Gray counter copies fails by 29.8 ps at the fast corner before clock tree synthesis (`make synth`). It needs hold repair in layout, which has not been run. |
 | Reconfiguration tests at the top level | Except for `top-reconfig_ffw_limit`, the `top-reconfig_*` tests keep `FFW_DMAX` at 7.6 ppm per epoch, far above the largest change they see (0.57 ppm), so their per-epoch FFW limit check can hardly fail. The exact match of every phase-locked FFW with the reference model is the binding check. `top-reconfig_ffw_limit` commits 0.179 ppm per epoch, and the FFW is held at that limit in 22 locked epochs, each equal to the reference model. `top-reconfig_tx_lat` changes the plant's TX PHY before the commit, and lock is lost while the time loop takes that up, so lock is watched only from the commit on. |
 | Switchover range | An offset difference beyond about 2.1 s between the two references saturates the pending step of a switchover. Firmware steps the TOD for such differences. |
-| Not run | `make pnr`, coverage and formal targets. `top-lock_p20_1step_p1_n16_d8` and `top-lock_p20_2step_p8_n16_d64`, `top-linerate_p1_n16_d8` and `top-linerate_p8_n16_d64` at their 90 ms length (an 8-port N = 16 run simulates about 8 us per second). `top-acq_p150_2step` (a known failure) was not rerun on this release. |
+| Not run | Place and route, coverage collection and formal proofs (no make target exists for them). `top-linerate_p8_n16_d64` (from +20 ppm at P = 8, N = 16) was stopped at 11 ms of its 90 ms, because an 8-port N = 16 run simulates about 5 us per second, and `top-linerate_m20_p8_n16_d64` covers the same corner from -20 ppm. @P8RUN@ |
 | Macro read data | `mto_sync_fifo` relies on the fakeregfile read data holding while the read enable is low. The Liberty file does not say so. |
-| Size | The synthesis of this release gave 449,772 cells for the default build, far above the 40,000-cell guidance for one layout run. |
+| Size | The synthesis of this release gave 449,046 cells for the default build, far above the 40,000-cell guidance for one layout run. |
+| RTL review items left open | Several valid-qualified outputs (for example in `mto_servo`, `mto_exch` and `mto_ddmtd_fdet`) lack the `m_` bus prefix. Some widths are still literals (tag width 4, header offset 11, tracker widths 48 and 40). The async FIFO keeps its memory as a flop array outside the RAM wrapper. Four paths put a wide compare or negation in front of a wide add in one cycle (`mto_ddmtd_merge` seconds carry, `mto_tod_pulse` half carry, the servo clamps, the tracker's two chained adds); they meet timing with the margins above. |
