@@ -372,14 +372,14 @@ already name.
      - major
      - A CI test at N = 14 starts with the loops preset and holds and
        sweeps the RX phase across a core edge.
-     - ``top-merge_preset_n14`` in CI (2,631 RX timestamps on the
-       reference clock, 1,668 of them with the RX edge within 10 ps of a
-       core edge, 2.1 ps rms and peak 3.5 ps; 1,130 on port 1's own clock,
-       peak 5.7 ps; 21 TX, peak 3.4 ps). ``top-merge_edge_n14`` in ``make
-       long`` acquires from +20 ppm and aligns 7.76 ms after the servo
-       enable, then scores 8,849 RX timestamps on the reference clock
-       (6.1 ps rms, peak 13.5 ps), 3,744 on port 1's own clock (7.7 ps rms,
-       peak 14.1 ps) and 70 TX timestamps (7.1 ps rms, peak 11.7 ps), none
+     - ``top-merge_preset_n14`` in CI (2,629 RX timestamps on the
+       reference clock, 2,061 of them with the RX edge within 10 ps of a
+       core edge, 2.4 ps rms and peak 4.2 ps; 1,130 on port 1's own clock,
+       peak 3.4 ps; 21 TX, peak 3.7 ps). ``top-merge_edge_n14`` in ``make
+       long`` acquires from +20 ppm and aligns 7.72 ms after the servo
+       enable, then scores 8,850 RX timestamps on the reference clock
+       (5.6 ps rms, peak 13.6 ps), 3,744 on port 1's own clock (7.8 ps rms,
+       peak 14.6 ps) and 70 TX timestamps (6.6 ps rms, peak 11.8 ps), none
        beyond 50 ps.
    * - C6
      - Lost, stale, duplicated and misaddressed messages, an outlier, a

@@ -634,33 +634,29 @@ Plusarg              Default   Meaning
 Results
 ^^^^^^^
 
-The wall times were measured with about ten other simulations and builds
-running on the 8-core machine. Timestamp errors are mean, minimum and maximum
-in ps.
+The figures of the CI tests below come from the ``.ci/run`` of this
+release. Timestamp errors are mean, minimum and maximum in ps.
 
-===============================  =========  =====  ==============================
-Test                             Simulated  Wall   Result
-===============================  =========  =====  ==============================
-``linerate_lossless``            343 us     48 s   Passes. 136 records, none
-                                                   lost or duplicated.
-``linerate_overflow``            61 us      8 s    Passes. Every FIFO saw 37,
-                                                   dropped 21 and kept its first
-                                                   16.
-``linerate_lossless_apbgap``     344 us     74 s   Passes. 136 records, peak
-                                                   level 15 of 16. RX 19.5,
-                                                   18.9, 20.2. TX 18.4, 17.9,
-                                                   18.9.
-``linerate_overflow_apbgap``     62 us      19 s   Passes. Every FIFO saw 37,
-                                                   dropped 21 and kept its first
-                                                   16.
-``merge_edge_n10``               818 us     153 s  Passes. Reference clock: 4453
-                                                   records, 0.3, -14.5, 12.0
-                                                   (5.3 rms), 1042 edges within
-                                                   10 ps of a core edge. Port 1:
-                                                   1864 records, 1.2, -12.5,
-                                                   14.4 (5.8 rms). No loss of
-                                                   lock or alignment.
-===============================  =========  =====  ==============================
+===============================  =========  ====================================
+Test                             Simulated  Result
+===============================  =========  ====================================
+``linerate_lossless``            213 us     Passes. 136 records, none lost or
+                                            duplicated, peak level 13 of 16.
+                                            RX -9.4, -10.0, -8.7. TX -10.3,
+                                            -11.0, -9.7.
+``linerate_overflow``            61 us      Passes. Every FIFO saw 37, dropped
+                                            21 and kept its first 16.
+``linerate_lossless_apbgap``     215 us     Passes. 136 records, peak level 15
+                                            of 16, the same errors.
+``linerate_overflow_apbgap``     62 us      Passes. Every FIFO saw 37, dropped
+                                            21 and kept its first 16.
+``merge_edge_n10``               765 us     Passes. Reference clock: 4449
+                                            records, 0.1, -15.5, 10.1 (5.3
+                                            rms), 1298 edges within 10 ps of a
+                                            core edge. Port 1: 1864 records,
+                                            0.4, -14.0, 8.3 (5.1 rms). No loss
+                                            of lock or alignment.
+===============================  =========  ====================================
 
 The ``make long`` runs below ran alongside other work, so the table gives no
 wall times. Timestamp errors are mean, minimum and maximum in ps.
@@ -1792,25 +1788,22 @@ Results
 ==========  ==============================  ================================
 Testbench   Last line                       Notes
 ==========  ==============================  ================================
-tb_servo    ``tb_servo: 129 passed, 0       Worst float difference 13.25
-            failed``                        LSB after the step and 10 LSB
+tb_servo    ``tb_servo: 203 passed, 0       Worst float difference 13.25
+            failed`` (``.ci/run``)          LSB after the step and 10 LSB
                                             after the ramp, against bounds
                                             that reach 50.5 LSB. Every loss
                                             cause enters holdover in the
                                             expected cycle, and the random
-                                            runs enter holdover 20 times
-                                            and leave it 12 times. The FFW
+                                            runs enter holdover 31 times
+                                            and leave it 14 times. The FFW
                                             holds exactly at a ``FREQ_KP``
                                             commit
-tb_exchm    ``tb_exchm: 122 passed, 1       Every directed and random test
-            failed``                        matches the model, with about
+tb_exchm    ``tb_exchm: 335 passed, 0       Every directed and random test
+            failed`` (``.ci/run``)          matches the model, with about
                                             40,000 offsets and 6,000 delay
                                             samples over 2.4 million random
-                                            cycles. The failing check is the
-                                            hand-computed carry case, whose
-                                            expected value 11,000,000,000
-                                            was written as a 32-bit
-                                            constant. The constant is now 64
-                                            bits wide, and that case has not
-                                            been run again since.
+                                            cycles, and the hand-computed
+                                            carry case with its expected
+                                            value 11,000,000,000 as a
+                                            64-bit constant.
 ==========  ==============================  ================================

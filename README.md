@@ -103,7 +103,7 @@ flops. `make synth` (marked S) ran on commit 7f2f3f0.
 | Lock at P = 8, D = 64, N = 16 from -20 ppm (L) | as above | locked 9.06 ms and aligned 15.77 ms after enable, PPS -2.7 ps, periodic output -20.6 ps mean and 32.2 ps peak, timestamps peak 27.8 ps | `top-lock_m20_2step_p8_n16_d64` |
 | Lock at P = 1, D = 8 and at P = 8, D = 64, N = 10 (L) | as above | both aligned 288.6 us, timestamps peak 8.3 ps | `top-lock_p20_2step_p1_n10_d8`, `top-lock_p20_2step_p8_n10_d64` |
 | RX timestamps with the RX edge held on and swept across a core edge, N = 14 (L) | 50 ps / 200 ps | 8,850 on the reference clock (5.6 ps rms, peak 13.6 ps), 3,744 on port 1's own clock (7.8 ps rms, peak 14.6 ps), 70 TX (peak 11.8 ps) | `top-merge_edge_n14` |
-| RX timestamps with the RX edge held within 10 ps of a core edge and swept, N = 14, loops preset | 50 ps / 200 ps | 2,631 on the reference clock (2.1 ps rms, peak 3.5 ps, 1,668 within 10 ps of a core edge), 1,130 on port 1's own clock (peak 5.7 ps) | `top-merge_preset_n14` |
+| RX timestamps with the RX edge held within 10 ps of a core edge and swept, N = 14, loops preset | 50 ps / 200 ps | 2,629 on the reference clock (2.4 ps rms, peak 4.2 ps, 2,061 within 10 ps of a core edge), 1,130 on port 1's own clock (peak 3.4 ps) | `top-merge_preset_n14` |
 | One-step editor latency, edited or not | identical | 13 cycles for every start and terminate word, 20,989 words | `unit-txts` |
 | Edited frames decoded by tshark against the model | all fields | 2,547 frames, 0 mismatches | `pcap-check` |
 | Records of a random malformed TX stream (runts, lost terminates, back-to-back SOFs, error characters) | each record its own frame's TOD | 4,000 frames, every record correct, counters balanced | `unit-txts` |
@@ -112,12 +112,12 @@ flops. `make synth` (marked S) ran on commit 7f2f3f0.
 | Loss of the reference per cause (link, stopped RX clock, frequency out of range, missing phase samples, exchange timeout) | holdover at the rule's epoch, FFW held, clean return | every holdover at the epoch of the rule, held FFW equal to the average, trim frozen, relock and realign within 100 us | `top-loss_*` |
 | Exchange faults from the master (ten kinds) | counted, interrupt raised, lock held | every count and interrupt as the model expects, TOD peak 6.0 ps, FFW steps at most 0.34 of the limit | `top-exch_faults_2step` |
 | Delay_Reqs at more than twice the round-trip rate, answers late and lost | lock held, table counts as the model | 135 Delay_Reqs, 11 evictions and 1 expiry as expected, lock and alignment held | `top-dreq_rate_2step` |
-| Pending step exports and drain, exact against a model | exact | 719,967 checks, 0 failed | `unit-tod` |
+| Pending step exports and drain, exact against a model | exact | 719,980 checks, 0 failed | `unit-tod` |
 | Delay_Req table, offset age and candidate channel against the reference model | bit-exact | 13,455 directed checks; 335 checks on 24 random streams of 100,000 cycles | `unit-exch`, `unit-exchm` |
 | Cells, default build (4 ports, N = 14, depth 16) (S) | | 449,046 cells, 66,197 um2 | `make synth` |
 | Worst setup slack at the slow corner: clk / hclk / rx_clk (S) | >= 0 | +386.0 ps / +63.6 ps / +52.0 ps | `make synth` |
-| Mutants: killed / proved equivalent / waived, of the 30 live rows | | 24 / 5 / 1, with 4 rows gone | `make mutants` |
-| CI wall time, 8 cores | 45 min | 33.2 min, all 45 test targets, 30 mutants and 2,547 pcap frames passing | `.ci/run` |
+| Mutants: killed / proved equivalent / waived, of the 30 live rows | | 25 / 4 / 1, with 7 rows gone | `make mutants` |
+| CI wall time, 8 cores | 45 min | 42.2 min with an empty HOME, alongside three long simulations and a synthesis run; all 46 test targets, 30 mutants and 2,547 pcap frames passing | `.ci/run` |
 
 Synthesis is before placement (ideal clocks, no wire load). Layout has not
 been run. At this size the block is to be placed and routed unit by unit with
