@@ -258,18 +258,23 @@ Test                            Lock   Aligned  Periodic      RX           TX   
 ``lock_m20_1step_p1_n16_d8``    19.46  23.32    -2.4, -6.6    1.9, 5.7     2.3, 4.9     -3.8
 ``lock_m20_2step_p1_n16_d8``    9.06   15.77    -15.0, -32.2  11.1, 26.1   11.7, 27.8   -4.6
 ``lock_p20_2step_p1_n16_d8``    14.60  64.76    3.6, 9.4      -1.2, 7.3    -1.8, -4.7   9.4
+``lock_p20_1step_p1_n16_d8``    14.93  64.76    3.7, 10.1     -1.3, 7.0    -1.9, -5.9   9.0
+``lock_m20_2step_p8_n16_d64``   9.06   15.77    -20.6, -32.2  14.8, 26.1   15.1, 27.8   -2.7
 ==============================  =====  =======  ============  ===========  ===========  =====
 
 From +20 ppm at N = 16 the servo locked with a residue of about 1.2 ns, which
-alignment removes at 5 ps per epoch, so these lines run 90 ms. The one-step
-run from +20 ppm locked 14.9 ms after the enable, and no run of it has yet
-reached the alignment.
+alignment removes at 5 ps per epoch, so these lines run 90 ms and end about
+73 ms after the start. The eight-port run reports port 0, the reference
+port. It locked and aligned in the same epochs as the one-port run from
+-20 ppm, and its shorter window (``+SECOND_SHIFT_MS=20``) gives other means.
 
-In ``lock_m20_2step_p1_n16_d8`` the timestamps were 11 ps late on average
-against the master's time, but within 10 ps of the slave's own TOD. The error
-is the time loop's remaining offset during the window and not the
-timestamping's. It is within the targets, and its cause has not been looked
-into.
+In the -20 ppm two-step runs at N = 16 the timestamps were 11 to 15 ps late
+on average against the master's time, but within 10 ps of the slave's own
+TOD. The error is the time loop's remaining offset during the window and not
+the timestamping's. The status lines show the alignment ramp overshooting,
+with the residue passing zero by up to 56 ps, because the time loop's
+integrator has taken up the ramp rate when the ramp ends. It is within the
+targets.
 
 Reset and step tests
 ~~~~~~~~~~~~~~~~~~~~

@@ -99,7 +99,7 @@ flops. `make synth` (marked S) ran on commit 7f2f3f0.
 | RX and TX timestamps against the true SFD instant | 50 ps for 99.9 %, never 200 ps | none beyond 50 ps, peak 8.3 ps, 2.2 ps and 1.8 ps rms | `top-lock_p20_2step` |
 | Lock from +20 and -20 ppm at N = 14, four ports (L) | as above | aligned 9.10 and 5.75 ms, PPS -9.6 and -0.7 ps, periodic peak 12.6 and 15.2 ps, timestamps peak 11.0 ps | `top-lock_p20_2step_p4_n14_d16`, `top-lock_m20_2step_p4_n14_d16` |
 | Lock from -20 ppm at N = 16, one-step and two-step master (L) | as above | aligned 23.3 and 15.8 ms, PPS -3.8 and -4.6 ps, periodic peak 6.6 and 32.2 ps, timestamps peak 5.7 and 27.8 ps | `top-lock_m20_1step_p1_n16_d8`, `top-lock_m20_2step_p1_n16_d8` |
-| Lock from +20 ppm at N = 16, two-step and one-step master (L) | as above | locked @P16L@ and 14.9 ms, aligned @P16A@ and 64.8 ms after enable, PPS @P16PPS@ and 9.0 ps, periodic peak @P16PER@ and 10.1 ps, timestamps peak @P16TS@ and 7.0 ps | `top-lock_p20_2step_p1_n16_d8`, `top-lock_p20_1step_p1_n16_d8` |
+| Lock from +20 ppm at N = 16, two-step and one-step master (L) | as above | locked 14.6 and 14.9 ms, aligned 64.8 ms after enable, PPS 9.4 and 9.0 ps, periodic peak 9.4 and 10.1 ps, timestamps peak 7.3 and 7.0 ps | `top-lock_p20_2step_p1_n16_d8`, `top-lock_p20_1step_p1_n16_d8` |
 | Lock at P = 8, D = 64, N = 16 from -20 ppm (L) | as above | locked 9.06 ms and aligned 15.77 ms after enable, PPS -2.7 ps, periodic output -20.6 ps mean and 32.2 ps peak, timestamps peak 27.8 ps | `top-lock_m20_2step_p8_n16_d64` |
 | Lock at P = 1, D = 8 and at P = 8, D = 64, N = 10 (L) | as above | both aligned 288.6 us, timestamps peak 8.3 ps | `top-lock_p20_2step_p1_n10_d8`, `top-lock_p20_2step_p8_n10_d64` |
 | RX timestamps with the RX edge held on and swept across a core edge, N = 14 (L) | 50 ps / 200 ps | 8,850 on the reference clock (5.6 ps rms, peak 13.6 ps), 3,744 on port 1's own clock (7.8 ps rms, peak 14.6 ps), 70 TX (peak 11.8 ps) | `top-merge_edge_n14` |
