@@ -125,25 +125,23 @@ ABC has already placed on the reset nets are still timed.
 Results
 ~~~~~~~
 
-The default build was measured with ``make synth`` at commit ``7f2f3f0``.
-Every clock meets setup at the slow corner before placement. The netlist has
-ideal wires, so the margins will shrink after placement. The later RTL
-changes (the outlier gate and address decode moved into modules of their
-own, resets on a few more control flops, and elaboration guards on the FIFO
-depths) have not been synthesized.
+The default build was measured with ``make synth`` at commit ``dfea1a1``,
+whose RTL is that of this release. Every clock meets setup at the slow corner
+before placement. The netlist has ideal wires, so the margins will shrink
+after placement.
 
 =====================================  ==============================
 Figure                                 Value
 =====================================  ==============================
-Cells                                  449,046
-Flops (``DFFHQx4``, ``DFFLQx4``)       82,425
-Area                                   66,197 um2
-Sequential area                        30,044 um2
+Cells                                  452,024
+Flops (``DFFHQx4``, ``DFFLQx4``)       82,428
+Area                                   66,459 um2
+Sequential area                        30,045 um2
 ``fakeregfile_64x64`` macros           0
-Worst setup slack, ``clk``             386.0 ps
+Worst setup slack, ``clk``             634.3 ps
 Worst setup slack, ``hclk``            63.6 ps
-Worst setup slack, each ``rx_clk``     52.0 ps
-Worst setup slack, ``reset`` group     224.5 ps
+Worst setup slack, each ``rx_clk``     51.6 ps
+Worst setup slack, ``reset`` group     243.4 ps
 Worst minimum-delay slack, BC          -29.8 ps
 =====================================  ==============================
 
@@ -153,12 +151,17 @@ bounds, not by logic. The worst ``clk`` paths are:
 =====================  ==========================  ==========================  ==========
 Unit                   Start                       End                         Slack (ps)
 =====================  ==========================  ==========================  ==========
-``mto_ddmtd_tracker``  ``phase[1]`` (port 2)       ``phase[45]`` (port 2)      386.0
-``mto_tod``            ``move_neg_reg[7]``         ``move_pp2_reg[44]``        386.9
-``mto_regs`` to        ``act_reg[512]``            ``u_slew.pshare_reg[2]``    391.3
-``mto_tod_slew``
-``mto_tod``            ``move_neg_reg[7]``         ``move_pp1_reg[44]``        393.5
+``mto_ddmtd_tracker``  ``phase[5]`` (port 3)       ``res_reg[47]`` (port 3)    634.3
+``mto_tod_slew``       ``slew_rem[33]``            ``share[53]``               636.6
+``mto_tod_slew``       ``slew_rem[33]``            ``slew_rem[16]``            643.4
+``mto_tod_slew``       ``slew_rem[33]``            ``slew_rem[24]``            645.6
 =====================  ==========================  ==========================  ==========
+
+An earlier run at commit ``7f2f3f0``, before the resets on idle control flops
+and the module splits, gave 449,046 cells and a worst ``clk`` slack of
+386.0 ps on a tracker path. The tracker and TOD changes between the two
+commits were proved equivalent with eqy, so the difference in slack comes
+from how ABC mapped the same logic.
 
 The only failing check is the minimum bound of the Gray copies at the fast
 corner. The clock-to-Q of ``gray_rise`` and ``gray_fall`` plus the reset

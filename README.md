@@ -89,7 +89,7 @@ come from the CI run on this release. The `make long` runs (marked L) ran to
 their end on commits 7f2f3f0 to cb2e27f of this release. The RTL changes after
 them move the address decode and the outlier gates into modules of their own
 (both proved equivalent with Yosys and eqy) and add resets to idle control
-flops. `make synth` (marked S) ran on commit 7f2f3f0.
+flops. `make synth` (marked S) ran on commit dfea1a1, which has the RTL of this release.
 
 | Measurement | Target | Result | Make target |
 |---|---|---|---|
@@ -114,8 +114,8 @@ flops. `make synth` (marked S) ran on commit 7f2f3f0.
 | Delay_Reqs at more than twice the round-trip rate, answers late and lost | lock held, table counts as the model | 135 Delay_Reqs, 11 evictions and 1 expiry as expected, lock and alignment held | `top-dreq_rate_2step` |
 | Pending step exports and drain, exact against a model | exact | 719,980 checks, 0 failed | `unit-tod` |
 | Delay_Req table, offset age and candidate channel against the reference model | bit-exact | 13,455 directed checks; 335 checks on 24 random streams of 100,000 cycles | `unit-exch`, `unit-exchm` |
-| Cells, default build (4 ports, N = 14, depth 16) (S) | | 449,046 cells, 66,197 um2 | `make synth` |
-| Worst setup slack at the slow corner: clk / hclk / rx_clk (S) | >= 0 | +386.0 ps / +63.6 ps / +52.0 ps | `make synth` |
+| Cells, default build (4 ports, N = 14, depth 16) (S) | | 452,024 cells, 66,459 um2 | `make synth` |
+| Worst setup slack at the slow corner: clk / hclk / rx_clk (S) | >= 0 | +634.3 ps / +63.6 ps / +51.6 ps | `make synth` |
 | Mutants: killed / proved equivalent / waived, of the 30 live rows | | 25 / 4 / 1, with 7 rows gone | `make mutants` |
 | CI wall time, 8 cores | 45 min | 42.2 min with an empty HOME, alongside three long simulations and a synthesis run; all 46 test targets, 30 mutants and 2,547 pcap frames passing | `.ci/run` |
 
@@ -138,5 +138,5 @@ Tests listed in `dv/tests/known_fail.txt` are expected to fail, and
 | Switchover range | An offset difference beyond about 2.1 s between the two references saturates the pending step of a switchover. Firmware steps the TOD for such differences. |
 | Not run | Place and route, coverage collection and formal proofs (no make target exists for them). `top-linerate_p8_n16_d64` (from +20 ppm at P = 8, N = 16) was stopped at 11 ms of its 90 ms, because an 8-port N = 16 run simulates about 5 us per second, and `top-linerate_m20_p8_n16_d64` covers the same corner from -20 ppm. @P8RUN@ |
 | Macro read data | `mto_sync_fifo` relies on the fakeregfile read data holding while the read enable is low. The Liberty file does not say so. |
-| Size | The synthesis of this release gave 449,046 cells for the default build, far above the 40,000-cell guidance for one layout run. |
+| Size | The synthesis of this release gave 452,024 cells for the default build, far above the 40,000-cell guidance for one layout run. |
 | RTL review items left open | Several valid-qualified outputs (for example in `mto_servo`, `mto_exch` and `mto_ddmtd_fdet`) lack the `m_` bus prefix. Some widths are still literals (tag width 4, header offset 11, tracker widths 48 and 40). The async FIFO keeps its memory as a flop array outside the RAM wrapper. Four paths put a wide compare or negation in front of a wide add in one cycle (`mto_ddmtd_merge` seconds carry, `mto_tod_pulse` half carry, the servo clamps, the tracker's two chained adds); they meet timing with the margins above. |
