@@ -363,10 +363,10 @@ already name.
        one-step master it locked 14.9 ms and aligned 64.8 ms after the
        enable (PPS 9.0 ps, timestamps peak 7.0 ps). Alignment of a residue
        near half a cycle takes 256 epochs (43 ms) at 5 ps per epoch. With
-       eight ports and 64-entry FIFOs at N = 16 from -20 ppm the servo
-       aligned 15.8 ms after the enable (PPS -2.7 ps, timestamps peak
-       27.8 ps), and a line-rate burst on every port gave exactly one
-       record per event frame.
+       eight ports and 64-entry FIFOs at N = 16 the servo aligned 64.8 ms
+       after the enable from +20 ppm (PPS 9.4 ps) and 15.8 ms from -20 ppm
+       (PPS -2.7 ps, timestamps peak 27.8 ps), and a line-rate burst on
+       every port gave exactly one record per event frame.
    * - C5
      - No timestamp accuracy figure existed at N = 14, the default build.
      - major

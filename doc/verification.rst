@@ -259,14 +259,16 @@ Test                            Lock   Aligned  Periodic      RX           TX   
 ``lock_m20_2step_p1_n16_d8``    9.06   15.77    -15.0, -32.2  11.1, 26.1   11.7, 27.8   -4.6
 ``lock_p20_2step_p1_n16_d8``    14.60  64.76    3.6, 9.4      -1.2, 7.3    -1.8, -4.7   9.4
 ``lock_p20_1step_p1_n16_d8``    14.93  64.76    3.7, 10.1     -1.3, 7.0    -1.9, -5.9   9.0
+``lock_p20_2step_p8_n16_d64``   14.60  64.76    3.6, 9.4      -1.2, 7.3    -1.8, -4.7   9.4
 ``lock_m20_2step_p8_n16_d64``   9.06   15.77    -20.6, -32.2  14.8, 26.1   15.1, 27.8   -2.7
 ==============================  =====  =======  ============  ===========  ===========  =====
 
 From +20 ppm at N = 16 the servo locked with a residue of about 1.2 ns, which
 alignment removes at 5 ps per epoch, so these lines run 90 ms and end about
-73 ms after the start. The eight-port run reports port 0, the reference
-port. It locked and aligned in the same epochs as the one-port run from
--20 ppm, and its shorter window (``+SECOND_SHIFT_MS=20``) gives other means.
+73 ms after the start. The eight-port runs report port 0, the reference
+port. From +20 ppm the eight-port run gave the figures of the one-port run.
+From -20 ppm it locked and aligned in the same epochs as the one-port run,
+and its shorter window (``+SECOND_SHIFT_MS=20``) gives other means.
 
 In the -20 ppm two-step runs at N = 16 the timestamps were 11 to 15 ps late
 on average against the master's time, but within 10 ps of the slave's own

@@ -100,7 +100,7 @@ flops. `make synth` (marked S) ran on commit dfea1a1, which has the RTL of this 
 | Lock from +20 and -20 ppm at N = 14, four ports (L) | as above | aligned 9.10 and 5.75 ms, PPS -9.6 and -0.7 ps, periodic peak 12.6 and 15.2 ps, timestamps peak 11.0 ps | `top-lock_p20_2step_p4_n14_d16`, `top-lock_m20_2step_p4_n14_d16` |
 | Lock from -20 ppm at N = 16, one-step and two-step master (L) | as above | aligned 23.3 and 15.8 ms, PPS -3.8 and -4.6 ps, periodic peak 6.6 and 32.2 ps, timestamps peak 5.7 and 27.8 ps | `top-lock_m20_1step_p1_n16_d8`, `top-lock_m20_2step_p1_n16_d8` |
 | Lock from +20 ppm at N = 16, two-step and one-step master (L) | as above | locked 14.6 and 14.9 ms, aligned 64.8 ms after enable, PPS 9.4 and 9.0 ps, periodic peak 9.4 and 10.1 ps, timestamps peak 7.3 and 7.0 ps | `top-lock_p20_2step_p1_n16_d8`, `top-lock_p20_1step_p1_n16_d8` |
-| Lock at P = 8, D = 64, N = 16 from -20 ppm (L) | as above | locked 9.06 ms and aligned 15.77 ms after enable, PPS -2.7 ps, periodic output -20.6 ps mean and 32.2 ps peak, timestamps peak 27.8 ps | `top-lock_m20_2step_p8_n16_d64` |
+| Lock at P = 8, D = 64, N = 16 from +20 and -20 ppm (L) | as above | locked 14.6 and 9.06 ms, aligned 64.8 and 15.8 ms after enable, PPS 9.4 and -2.7 ps, periodic peak 9.4 and 32.2 ps, timestamps peak 7.3 and 27.8 ps | `top-lock_p20_2step_p8_n16_d64`, `top-lock_m20_2step_p8_n16_d64` |
 | Lock at P = 1, D = 8 and at P = 8, D = 64, N = 10 (L) | as above | both aligned 288.6 us, timestamps peak 8.3 ps | `top-lock_p20_2step_p1_n10_d8`, `top-lock_p20_2step_p8_n10_d64` |
 | RX timestamps with the RX edge held on and swept across a core edge, N = 14 (L) | 50 ps / 200 ps | 8,850 on the reference clock (5.6 ps rms, peak 13.6 ps), 3,744 on port 1's own clock (7.8 ps rms, peak 14.6 ps), 70 TX (peak 11.8 ps) | `top-merge_edge_n14` |
 | RX timestamps with the RX edge held within 10 ps of a core edge and swept, N = 14, loops preset | 50 ps / 200 ps | 2,629 on the reference clock (2.4 ps rms, peak 4.2 ps, 2,061 within 10 ps of a core edge), 1,130 on port 1's own clock (peak 3.4 ps) | `top-merge_preset_n14` |
@@ -136,7 +136,7 @@ Tests listed in `dv/tests/known_fail.txt` are expected to fail, and
 | Gray copy minimum delay | The SDC bound on the Gray counter copies fails by 29.8 ps at the fast corner before clock tree synthesis (`make synth`). It needs hold repair in layout, which has not been run. |
 | Reconfiguration tests at the top level | Except for `top-reconfig_ffw_limit`, the `top-reconfig_*` tests keep `FFW_DMAX` at 7.6 ppm per epoch, far above the largest change they see (0.57 ppm), so their per-epoch FFW limit check can hardly fail. The exact match of every phase-locked FFW with the reference model is the binding check. `top-reconfig_ffw_limit` commits 0.179 ppm per epoch, and the FFW is held at that limit in 22 locked epochs, each equal to the reference model. `top-reconfig_tx_lat` changes the plant's TX PHY before the commit, and lock is lost while the time loop takes that up, so lock is watched only from the commit on. |
 | Switchover range | An offset difference beyond about 2.1 s between the two references saturates the pending step of a switchover. Firmware steps the TOD for such differences. |
-| Not run | Place and route, coverage collection and formal proofs (no make target exists for them). `top-linerate_p8_n16_d64` (from +20 ppm at P = 8, N = 16) was stopped at 11 ms of its 90 ms, because an 8-port N = 16 run simulates about 5 us per second, and `top-linerate_m20_p8_n16_d64` covers the same corner from -20 ppm. @P8RUN@ |
+| Not run | Place and route, coverage collection and formal proofs (no make target exists for them). `top-linerate_p8_n16_d64` (from +20 ppm at P = 8, N = 16) was stopped at 11 ms of its 90 ms, because an 8-port N = 16 run simulates about 6 us per second (`top-lock_p20_2step_p8_n16_d64` took 3 h 9 min), and `top-linerate_m20_p8_n16_d64` covers the same corner from -20 ppm. |
 | Macro read data | `mto_sync_fifo` relies on the fakeregfile read data holding while the read enable is low. The Liberty file does not say so. |
 | Size | The synthesis of this release gave 452,024 cells for the default build, far above the 40,000-cell guidance for one layout run. |
 | RTL review items left open | Several valid-qualified outputs (for example in `mto_servo`, `mto_exch` and `mto_ddmtd_fdet`) lack the `m_` bus prefix. Some widths are still literals (tag width 4, header offset 11, tracker widths 48 and 40). The async FIFO keeps its memory as a flop array outside the RAM wrapper. Four paths put a wide compare or negation in front of a wide add in one cycle (`mto_ddmtd_merge` seconds carry, `mto_tod_pulse` half carry, the servo clamps, the tracker's two chained adds); they meet timing with the margins above. |
