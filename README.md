@@ -117,7 +117,7 @@ flops. `make synth` (marked S) ran on commit dfea1a1, which has the RTL of this 
 | Cells, default build (4 ports, N = 14, depth 16) (S) | | 452,024 cells, 66,459 um2 | `make synth` |
 | Worst setup slack at the slow corner: clk / hclk / rx_clk (S) | >= 0 | +634.3 ps / +63.6 ps / +51.6 ps | `make synth` |
 | Mutants: killed / proved equivalent / waived, of the 30 live rows | | 25 / 4 / 1, with 7 rows gone | `make mutants` |
-| CI wall time, 8 cores | 45 min | 42.2 min with an empty HOME, alongside three long simulations and a synthesis run; all 46 test targets, 30 mutants and 2,547 pcap frames passing | `.ci/run` |
+| CI wall time, 8 cores | 45 min | 42.2 min with an empty HOME, alongside long simulations and a synthesis run; all 46 test targets, 30 mutants and 2,547 pcap frames passing | `.ci/run` |
 
 Synthesis is before placement (ideal clocks, no wire load). Layout has not
 been run. At this size the block is to be placed and routed unit by unit with
