@@ -151,11 +151,9 @@ module mto_regs #(
   // APB phases
   wire setup;
   wire access;
-  wire write;
 
   assign setup        = s_apb_psel && !s_apb_penable;
   assign access       = s_apb_psel && s_apb_penable && !rst;
-  assign write        = s_apb_pwrite;
   assign s_apb_pready = !rst;
 
   //--------------------------------------------------------------------------
@@ -593,7 +591,7 @@ module mto_regs #(
     end else if (setup) begin
       prdata_reg     <= prdata_next;
       error_reg      <= error_next;
-      shadow_hit_reg <= shadow_hit_next && write;
+      shadow_hit_reg <= shadow_hit_next && s_apb_pwrite;
       commit_req_reg <= commit_req_next;
       capture_reg    <= capture_next;
       sh_sel_reg     <= sh_sel_next;
