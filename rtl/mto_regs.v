@@ -156,9 +156,7 @@ module mto_regs #(
   assign access       = s_apb_psel && s_apb_penable && !rst;
   assign s_apb_pready = !rst;
 
-  //--------------------------------------------------------------------------
-  // State
-  //--------------------------------------------------------------------------
+  // Hold the register state
 
   reg  [       SH_W-1:0] sh_reg;
   reg  [       SH_W-1:0] sh_next;
@@ -227,9 +225,7 @@ module mto_regs #(
   wire [           31:0] irq_fifo_enable;
   wire [           31:0] irq_fifo_raw;
 
-  //--------------------------------------------------------------------------
-  // Access phase
-  //--------------------------------------------------------------------------
+  // Serve the access phase
 
   wire                   busy;
   wire                   write_go;
@@ -399,9 +395,7 @@ module mto_regs #(
     end
   end
 
-  //--------------------------------------------------------------------------
-  // Active configuration
-  //--------------------------------------------------------------------------
+  // Drive the active configuration
 
   assign cfg_servo_en = act_reg[`MTO_RM_SH_CTRL_SERVO_EN];
   assign cfg_time_en = act_reg[`MTO_RM_SH_CTRL_TIME_EN];
@@ -481,9 +475,7 @@ module mto_regs #(
     end
   endgenerate
 
-  //--------------------------------------------------------------------------
-  // Setup phase: decode the address and register the read data
-  //--------------------------------------------------------------------------
+  // Decode the address and register the read data
 
   wire        cnt_exch;
   wire        cnt_cand;
@@ -616,9 +608,7 @@ module mto_regs #(
   assign rx_fifo_pop = rx_pop_reg;
   assign tx_fifo_pop = tx_pop_reg;
 
-  //--------------------------------------------------------------------------
-  // Interrupts
-  //--------------------------------------------------------------------------
+  // Raise the interrupts
 
   // Pad the range flags to eight ports, so that a reference port at or above
   // NUM_PORTS reads as out of range.
