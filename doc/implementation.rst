@@ -125,8 +125,9 @@ ABC has already placed on the reset nets are still timed.
 Results
 ~~~~~~~
 
-The default build was measured with ``make synth`` at commit ``dfea1a1``,
-whose RTL is that of this release. Every clock meets setup at the slow corner
+The default build was measured with ``make synth`` at commit ``dfea1a1``.
+Its RTL differs from this release only by an alias wire removed from
+``mto_regs`` and by comments. Every clock meets setup at the slow corner
 before placement. The netlist has ideal wires, so the margins will shrink
 after placement.
 

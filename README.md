@@ -89,7 +89,7 @@ come from the CI run on this release. The `make long` runs (marked L) ran to
 their end on commits 7f2f3f0 to cb2e27f of this release. The RTL changes after
 them move the address decode and the outlier gates into modules of their own
 (both proved equivalent with Yosys and eqy) and add resets to idle control
-flops. `make synth` (marked S) ran on commit dfea1a1, which has the RTL of this release.
+flops. `make synth` (marked S) ran on commit dfea1a1. Its RTL differs from this release only by an alias wire removed from `mto_regs` and by comments.
 
 | Measurement | Target | Result | Make target |
 |---|---|---|---|
