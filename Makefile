@@ -110,6 +110,9 @@ synth:
 	@TMPDIR=/tmp TERM=xterm $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  WORK_HOME=$(abspath $(BUILD))/synth synth > $(BUILD)/synth/orfs.log 2>&1 \
 	  || { tail -30 $(BUILD)/synth/orfs.log; exit 1; }
+	@echo "synth: cells, flops and area per unit, in $(BUILD)/synth/unit_table.txt"
+	@python3 syn/unit_table.py $(BUILD)/synth/reports/asap7/mto/base/synth_stat.txt \
+	  | tee $(BUILD)/synth/unit_table.txt; test $${PIPESTATUS[0]} -eq 0
 	@echo "synth: OpenSTA, log in $(BUILD)/synth/sta.log"
 	@SYNTH_DIR=$(BUILD)/synth sta -no_splash -exit syn/sta.tcl 2>&1 | tee $(BUILD)/synth/sta.log; \
 	  test $${PIPESTATUS[0]} -eq 0

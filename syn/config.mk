@@ -20,6 +20,13 @@ export VERILOG_TOP_PARAMS = NUM_PORTS $(MTO_NUM_PORTS) DDMTD_LOG2N $(MTO_DDMTD_L
 
 export SDC_FILE = $(MTO_ROOT)/syn/mto.sdc
 
+# Units kept as hierarchy
+# The stat then gives cells and area for each unit. The read_slang front end
+# names every instance's module after its path, hence the escaped dollar.
+MTO_PORTS := $(shell seq 0 $$(($(MTO_NUM_PORTS) - 1)))
+export SYNTH_KEEP_MODULES = $(foreach unit,regs tod servo exch ddmtd,mto_$(unit)$$mto_top.u_$(unit)) \
+  $(foreach p,$(MTO_PORTS),mto_rxts$$mto_top.g_port[$(p)].u_rxts mto_txts$$mto_top.g_port[$(p)].u_txts)
+
 # Synthesis
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc

@@ -17,6 +17,21 @@ proc mto_port_bit {name p} {
   error "no port for bit $p of $name"
 }
 
+# Find pins inside a unit instance
+# Synthesis keeps the units as hierarchy, so the unit instance and the flat
+# path inside it are joined by the hierarchy divider. A flat netlist joins
+# them with a dot.
+proc mto_unit_pins {unit path} {
+  set pins [get_pins -quiet "$unit/$path"]
+  if {[llength $pins] == 0} {
+    set pins [get_pins -quiet "$unit.$path"]
+  }
+  if {[llength $pins] == 0} {
+    error "no pins match $path in $unit"
+  }
+  return $pins
+}
+
 # Clocks
 set hclk_period [expr {$clk_period / (1.0 - pow(2.0, -$ddmtd_log2n))}]
 set num_ports 0
@@ -117,13 +132,13 @@ foreach from $all_clocks {
 # destination period, so a sampled value is off by at most one step.
 for {set p 0} {$p < $num_ports} {incr p} {
   set_max_delay $clk_period -ignore_clock_latency -from [get_clocks rx_clk$p] \
-    -to [get_pins "g_port\[$p\].u_rxts.*.u_wgray_sync.sync_reg\[0\]*/D"] \
+    -to [mto_unit_pins "g_port\[$p\].u_rxts" "*.u_wgray_sync.sync_reg\[0\]*/D"] \
     -comment "fifo write pointer $p"
   set_max_delay $clk_period -ignore_clock_latency -from [get_clocks clk] \
-    -to [get_pins "g_port\[$p\].u_rxts.*.u_rgray_sync.sync_reg\[0\]*/D"] \
+    -to [mto_unit_pins "g_port\[$p\].u_rxts" "*.u_rgray_sync.sync_reg\[0\]*/D"] \
     -comment "fifo read pointer $p"
   set_max_delay $clk_period -ignore_clock_latency -from [get_clocks rx_clk$p] \
-    -to [get_pins "u_ddmtd.g_port\[$p\].u_rxcnt.*.u_sync.sync_reg\[0\]*/D"] \
+    -to [mto_unit_pins u_ddmtd "g_port\[$p\].u_rxcnt.*.u_sync.sync_reg\[0\]*/D"] \
     -comment "rx cycle counter $p"
 }
 
@@ -139,7 +154,7 @@ for {set b 0} {$b <= $num_ports} {incr b} {
     set source [get_ports clk]
   }
   set name "ddmtd sampler [get_full_name $source]"
-  set sampler [get_pins "u_ddmtd.u_sampler.*\[$b\]*/D"]
+  set sampler [mto_unit_pins u_ddmtd "u_sampler.*\[$b\]*/D"]
   set_max_delay $sampler_max -from $source -to $sampler -comment $name
   set_false_path -hold -to $sampler -comment $name
 }
@@ -152,7 +167,7 @@ for {set b 0} {$b <= $num_ports} {incr b} {
 # the normal falling-edge check.
 set gray_window [expr {$clk_period / 8.0}]
 foreach copy {rise fall} {
-  set to [get_pins "*.u_rxts.*.u_${copy}_sync.sync_reg\[0\]*/D"]
+  set to [mto_unit_pins "g_port*.u_rxts" "*.u_${copy}_sync.sync_reg\[0\]*/D"]
   set_max_delay $gray_window -from [get_clocks clk] -to $to -comment "gray_$copy copy"
   set_min_delay $sampler_max -from [get_clocks clk] -to $to -comment "gray_$copy copy"
 }

@@ -26,8 +26,15 @@ suppress_msg 1111 1212
 set stat_channel [open $stat_file]
 set stat [read $stat_channel]
 close $stat_channel
+
+# Take the totals of the kept unit hierarchy
+set hierarchy_start [string first "=== design hierarchy ===" $stat]
+if {$hierarchy_start < 0} {
+  error "sta: no design hierarchy section in $stat_file"
+}
+set stat [string range $stat $hierarchy_start end]
 say "cells [figure $stat {\n\s*(\d+)\s+\S+\s+cells\n} cells]"
-say "area [figure $stat {Chip area for module '\\mto_top': ([0-9.]+)} area] um2"
+say "area [figure $stat {Chip area for top module '\\mto_top': ([0-9.]+)} area] um2"
 say "sequential area [figure $stat {used for sequential elements: ([0-9.]+)} {sequential area}] um2"
 
 # Read the slow and fast corners
@@ -92,10 +99,10 @@ close $channel
 say "setup WC total negative slack [figure $tns_text {tns max (-?[0-9.]+)} tns] ps"
 
 # Named bounds and the half-cycle path
-set rise_sync [get_pins {*.u_rxts.*.u_rise_sync.sync_reg[0]*/D}]
-set fall_sync [get_pins {*.u_rxts.*.u_fall_sync.sync_reg[0]*/D}]
-set sampler   [get_pins {u_ddmtd.u_sampler.*/D}]
-set gray_fall [get_pins {u_ddmtd.gray_fall*/D}]
+set rise_sync [mto_unit_pins "g_port*.u_rxts" "*.u_rise_sync.sync_reg\[0\]*/D"]
+set fall_sync [mto_unit_pins "g_port*.u_rxts" "*.u_fall_sync.sync_reg\[0\]*/D"]
+set sampler   [mto_unit_pins u_ddmtd "u_sampler.*/D"]
+set gray_fall [mto_unit_pins u_ddmtd "gray_fall*/D"]
 foreach corner {WC BC} {
   foreach {name delay pins} [list \
       "gray_rise max" max $rise_sync "gray_rise min" min $rise_sync \
