@@ -194,22 +194,26 @@ three cycles.
 ``level[$clog2(DEPTH):0]``. First-word-fall-through, push and pop in one
 cycle allowed when not empty. Storage is ``mto_ram_1r1w``.
 
-The head entry is held in a register and the next one in a stage that is
-either the RAM read register or a bypass register, and entries only wait in
-the RAM while both are full. A push into an empty FIFO is therefore at
+The head entry is held in a register and the next one in a stage, and
+entries only wait in the RAM while both are full. The stage takes the RAM read
+data in the cycle after the read, or keeps a copy of it in ``stage_reg`` when
+the head does not take it then. ``stage_reg`` also takes an entry that
+bypasses the RAM. A push into an empty FIFO is therefore at
 ``m_valid`` in the next cycle, and pops can follow each other in every cycle.
 ``s_ready`` is low when ``level`` equals ``DEPTH``, even if a pop happens in
 the same cycle. ``DEPTH`` must be at least 2.
 
 ``mto_ram_1r1w #(WIDTH = 32, DEPTH = 16)``: ``clk``, ``wr_en``,
 ``wr_addr``, ``wr_data``, ``rd_en``, ``rd_addr``, ``rd_data``. Read data is
-registered (one cycle after ``rd_en``) and holds until the next read. Arrays
+registered and is valid only in the cycle after ``rd_en``, so a user must copy
+it when it is needed later. Arrays
 up to 4,096 bits are flops. Larger ones are built from ASAP7
 ``fakeregfile_64x64`` macros, as many side by side as ``WIDTH`` needs and
 stacked for ``DEPTH``. A read and a write of one address in one cycle return
-the old data. The macro's write mask is tied to all ones, and its read data
-is expected to hold while ``ren_in`` is low, as the simulation model in
-``dv/models`` does.
+the old data. The macro's write mask is tied to all ones. Its Liberty view
+does not promise that the read data holds while ``ren_in`` is low, so the
+simulation model in ``dv/models`` makes it unknown after every clock edge
+without a read.
 
 ``mto_rec_fifo #(WIDTH = 123, DEPTH = 16)``: the record FIFO with its
 conservation counters. ``clk``, ``rst``, ``s_valid``, ``s_data``, ``pop``,

@@ -22,10 +22,14 @@ module fakeregfile_64x64 (
     end
   end
 
-  // Register read data, held while ren_in is low
+  // Register read data
+  // The Liberty view does not say that rdata_out holds while ren_in is low,
+  // so a clock edge without a read leaves it undefined.
   always @(posedge rclk) begin
     if (ren_in) begin
       rdata_reg <= mem[raddr_in];
+    end else begin
+      rdata_reg <= {64{1'bx}};
     end
   end
 

@@ -21,18 +21,21 @@ module mto_sync_fifo #(
   localparam [ADDR_W-1:0] LAST_ADDR = LAST[ADDR_W-1:0];
   localparam [LEVEL_W-1:0] FULL_LEVEL = DEPTH[LEVEL_W-1:0];
 
-  // The oldest entry sits in head_reg and the next one in the stage, which
-  // is either the RAM output register or a bypass register. Older entries
-  // never wait in the RAM while the head or stage is empty, so the output
-  // never bubbles behind the one-cycle RAM read.
+  // The oldest entry sits in head_reg and the next one in the stage. Older
+  // entries never wait in the RAM while the head or stage is empty, so the
+  // output never bubbles behind the one-cycle RAM read.
+  //
+  // The RAM read data is used only in the cycle after the read, because the
+  // register file macro does not hold it while read enable is low. A stage
+  // entry that is not taken into the head in that cycle is copied into
+  // stage_reg, which also takes entries that bypass the RAM.
   reg                head_valid_reg;
   reg                head_valid_next;
   reg  [  WIDTH-1:0] head_reg;
   reg                stage_valid_reg;
   reg                stage_valid_next;
-  reg                stage_from_ram_reg;
-  reg                stage_from_ram_next;
-  reg  [  WIDTH-1:0] bypass_reg;
+  reg                stage_fresh_reg;
+  reg  [  WIDTH-1:0] stage_reg;
   reg  [ ADDR_W-1:0] wr_ptr_reg;
   reg  [ ADDR_W-1:0] wr_ptr_next;
   reg  [ ADDR_W-1:0] rd_ptr_reg;
@@ -44,10 +47,11 @@ module mto_sync_fifo #(
   reg                head_load;
   reg                head_from_stage;
   reg                bypass_load;
+  reg                stage_capture;
   reg                ram_write;
   reg                ram_read;
   wire [  WIDTH-1:0] ram_rd_data;
-  wire [  WIDTH-1:0] stage_data = stage_from_ram_reg ? ram_rd_data : bypass_reg;
+  wire [  WIDTH-1:0] stage_data = stage_fresh_reg ? ram_rd_data : stage_reg;
 
   wire               push = s_valid && s_ready;
   wire               pop = m_valid && m_ready;
@@ -59,14 +63,13 @@ module mto_sync_fifo #(
   assign level   = level_reg;
 
   always @(*) begin
-    head_valid_next     = head_valid_reg && !pop;
-    stage_valid_next    = stage_valid_reg;
-    stage_from_ram_next = stage_from_ram_reg;
-    head_load           = 1'b0;
-    head_from_stage     = 1'b0;
-    bypass_load         = 1'b0;
-    ram_write           = 1'b0;
-    ram_read            = 1'b0;
+    head_valid_next  = head_valid_reg && !pop;
+    stage_valid_next = stage_valid_reg;
+    head_load        = 1'b0;
+    head_from_stage  = 1'b0;
+    bypass_load      = 1'b0;
+    ram_write        = 1'b0;
+    ram_read         = 1'b0;
 
     // Refill the head from the stage, or from the input when nothing waits
     if (!head_valid_next) begin
@@ -84,18 +87,19 @@ module mto_sync_fifo #(
     // Refill the stage from the RAM, or from the input when the RAM is empty
     if (!stage_valid_next) begin
       if (!ram_empty) begin
-        ram_read            = 1'b1;
-        stage_valid_next    = 1'b1;
-        stage_from_ram_next = 1'b1;
+        ram_read         = 1'b1;
+        stage_valid_next = 1'b1;
       end else if (push && !(head_load && !head_from_stage)) begin
-        bypass_load         = 1'b1;
-        stage_valid_next    = 1'b1;
-        stage_from_ram_next = 1'b0;
+        bypass_load      = 1'b1;
+        stage_valid_next = 1'b1;
       end
     end
 
+    // Keep RAM read data that the head did not take
+    stage_capture = stage_fresh_reg && !head_from_stage;
+
     // Anything else goes to the RAM
-    ram_write   = push && !(head_load && !head_from_stage) && !bypass_load;
+    ram_write = push && !(head_load && !head_from_stage) && !bypass_load;
 
     wr_ptr_next = wr_ptr_reg;
     if (ram_write) begin
@@ -112,21 +116,21 @@ module mto_sync_fifo #(
 
   always @(posedge clk) begin
     if (rst) begin
-      head_valid_reg     <= 1'b0;
-      stage_valid_reg    <= 1'b0;
-      stage_from_ram_reg <= 1'b0;
-      wr_ptr_reg         <= {ADDR_W{1'b0}};
-      rd_ptr_reg         <= {ADDR_W{1'b0}};
-      ram_level_reg      <= {LEVEL_W{1'b0}};
-      level_reg          <= {LEVEL_W{1'b0}};
+      head_valid_reg  <= 1'b0;
+      stage_valid_reg <= 1'b0;
+      stage_fresh_reg <= 1'b0;
+      wr_ptr_reg      <= {ADDR_W{1'b0}};
+      rd_ptr_reg      <= {ADDR_W{1'b0}};
+      ram_level_reg   <= {LEVEL_W{1'b0}};
+      level_reg       <= {LEVEL_W{1'b0}};
     end else begin
-      head_valid_reg     <= head_valid_next;
-      stage_valid_reg    <= stage_valid_next;
-      stage_from_ram_reg <= stage_from_ram_next;
-      wr_ptr_reg         <= wr_ptr_next;
-      rd_ptr_reg         <= rd_ptr_next;
-      ram_level_reg      <= ram_level_next;
-      level_reg          <= level_next;
+      head_valid_reg  <= head_valid_next;
+      stage_valid_reg <= stage_valid_next;
+      stage_fresh_reg <= ram_read;
+      wr_ptr_reg      <= wr_ptr_next;
+      rd_ptr_reg      <= rd_ptr_next;
+      ram_level_reg   <= ram_level_next;
+      level_reg       <= level_next;
     end
   end
 
@@ -135,7 +139,9 @@ module mto_sync_fifo #(
       head_reg <= head_from_stage ? stage_data : s_data;
     end
     if (bypass_load) begin
-      bypass_reg <= s_data;
+      stage_reg <= s_data;
+    end else if (stage_capture) begin
+      stage_reg <= ram_rd_data;
     end
   end
 
