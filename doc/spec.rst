@@ -198,17 +198,16 @@ The head entry is held in a register and the next one in a stage, and
 entries only wait in the RAM while both are full. The stage takes the RAM read
 data in the cycle after the read, or keeps a copy of it in ``stage_reg`` when
 the head does not take it then. ``stage_reg`` also takes an entry that
-bypasses the RAM. A push into an empty FIFO is therefore at
-``m_valid`` in the next cycle, and pops can follow each other in every cycle.
+bypasses the RAM. A push into an empty FIFO is therefore at ``m_valid`` in
+the next cycle, and pops can follow each other in every cycle.
 ``s_ready`` is low when ``level`` equals ``DEPTH``, even if a pop happens in
 the same cycle. ``DEPTH`` must be at least 2.
 
 ``mto_ram_1r1w #(WIDTH = 32, DEPTH = 16)``: ``clk``, ``wr_en``,
 ``wr_addr``, ``wr_data``, ``rd_en``, ``rd_addr``, ``rd_data``. Read data is
 registered and is valid only in the cycle after ``rd_en``, so a user must copy
-it when it is needed later. Arrays
-up to 4,096 bits are flops. Larger ones are built from ASAP7
-``fakeregfile_64x64`` macros, as many side by side as ``WIDTH`` needs and
+it when it is needed later. Arrays up to 4,096 bits are flops. Larger ones
+are built from ASAP7 ``fakeregfile_64x64`` macros, as many side by side as ``WIDTH`` needs and
 stacked for ``DEPTH``. A read and a write of one address in one cycle return
 the old data. The macro's write mask is tied to all ones. Its Liberty view
 does not promise that the read data holds while ``ren_in`` is low, so the
@@ -746,8 +745,8 @@ Signal              Dir  Width      Meaning
 ``ph``              out  P x 32     Tracked phase of each port, now
 ``ph_ok``           out  P          Phase valid
 ``ph_sample``       out  P          Pulse when a phase sample was applied
-``fdet``            out  P x 32     d in 2^-40, signed, saturating
-``fdet_valid``      out  P          Pulse at each new ``fdet``
+``m_fdet``          out  P x 32     d in 2^-40, signed, saturating
+``m_fdet_valid``    out  P          Pulse at each new ``m_fdet``
 ``in_range``        out  P          d inside the unambiguous range
 ``stopped``         out  P          RX clock stopped
 ==================  ===  =========  =======================================
@@ -1098,15 +1097,15 @@ Signal                  Dir  Width  Meaning
 ``tod_step``            in   1      ``step_valid`` of a commit with a step
 ``reseed``              in   1      Pulse from the servo, re-seeds both gates
                                     of the reference channel
-``ofs_valid``           out  1      Pulse with an accepted offset
-``ofs``                 out  64     Offset in 2^-16 ns, signed
+``m_ofs_valid``         out  1      Pulse with an accepted offset
+``m_ofs``               out  64     Offset in 2^-16 ns, signed
 ``sts_ofs``             out  64     Last accepted offset
 ``sts_mpd``             out  32     ``mpd_f`` saturated to 0 to 2^32 - 1
 ``sts_ofs_big``         out  1      Last Sync pair was beyond two seconds
 ``sts_big_sec``         out  32     Seconds of the last big Sync pair, signed
 ``sts_big_ns``          out  32     Nanoseconds of that pair, signed
 ``cnt_inc``             out  10     Increment pulse of ``XCNT[k]`` on bit k
-``cand_ofs_valid``      out  1      Pulse with an accepted candidate offset
+``m_cand_ofs_valid``    out  1      Pulse with an accepted candidate offset
 ``sts_cand_valid``      out  1      ``CAND_STS.valid``
 ``sts_cand_ofs``        out  64     Last accepted candidate offset
 ``sts_cand_mpd``        out  32     Candidate ``mpd_f``, saturated as
@@ -1927,18 +1926,18 @@ Signal                  Dir   Width       Meaning
 ``cfg_gen``             out   8           Active generation
 ``commit_applied``      out   1           Pulse in the cycle after an applied
                                           commit
-``step_valid``          out   1           Pulse in cycle E + 2 of the commit
+``m_step_valid``        out   1           Pulse in cycle E + 2 of the commit
                                           epoch E, one cycle after
                                           ``commit_applied``, when
                                           ``COMMIT.step`` was set
-``step_sec``            out   48          Step seconds, signed
-``step_ns``             out   30          Step nanoseconds
-``step_frac``           out   16          Step fraction in 2^-16 ns
+``m_step_sec``          out   48          Step seconds, signed
+``m_step_ns``           out   30          Step nanoseconds
+``m_step_frac``         out   16          Step fraction in 2^-16 ns
 ``commit_handover``     out   1           Pulse with ``commit_applied`` for
                                           a qualified switchover
-``pstep_valid``         out   1           Pending step, in cycle E + 2 of
+``m_pstep_valid``       out   1           Pending step, in cycle E + 2 of
                                           the commit epoch E
-``pstep_add``           out   64          Pending step amount in 2^-32 ns,
+``m_pstep_add``         out   64          Pending step amount in 2^-32 ns,
                                           signed
 ``tod_*``               in    48, 30, 32  Current TOD for ``SNAP``
 ``sts_*``               in    various     Status register sources

@@ -18,13 +18,13 @@ module mto_ddmtd #(
     input  wire [             NUM_PORTS-1:0] s_sfd_valid,
     input  wire [ `MTO_CCNT_W*NUM_PORTS-1:0] s_sfd_cnt_rise,
     input  wire [ `MTO_CCNT_W*NUM_PORTS-1:0] s_sfd_cnt_fall,
-    input  wire [           4*NUM_PORTS-1:0] s_sfd_tag,
+    input  wire [  `MTO_TAG_W*NUM_PORTS-1:0] s_sfd_tag,
     output wire [             NUM_PORTS-1:0] m_mts_valid,
     output wire [   `MTO_TS_W*NUM_PORTS-1:0] m_mts_ts,
     output wire [  `MTO_GEN_W*NUM_PORTS-1:0] m_mts_gen,
     output wire [`MTO_PSTEP_W*NUM_PORTS-1:0] m_mts_pstep,
     output wire [             NUM_PORTS-1:0] m_mts_coarse,
-    output wire [           4*NUM_PORTS-1:0] m_mts_tag,
+    output wire [  `MTO_TAG_W*NUM_PORTS-1:0] m_mts_tag,
 
     input wire [   `MTO_TS_W-1:0] hist_tod,
     input wire [  `MTO_GEN_W-1:0] hist_gen,
@@ -34,8 +34,8 @@ module mto_ddmtd #(
     output wire [  `MTO_PH_W*NUM_PORTS-1:0] ph,
     output wire [            NUM_PORTS-1:0] ph_ok,
     output wire [            NUM_PORTS-1:0] ph_sample,
-    output wire [`MTO_FDET_W*NUM_PORTS-1:0] fdet,
-    output wire [            NUM_PORTS-1:0] fdet_valid,
+    output wire [`MTO_FDET_W*NUM_PORTS-1:0] m_fdet,
+    output wire [            NUM_PORTS-1:0] m_fdet_valid,
     output wire [            NUM_PORTS-1:0] in_range,
     output wire [            NUM_PORTS-1:0] stopped
 );
@@ -177,15 +177,15 @@ module mto_ddmtd #(
       .LOG2N (N),
       .WIDE_W(WIDE_W)
   ) u_clk_deglitch (
-      .hclk      (hclk),
-      .hrst      (hrst),
-      .level     (level[P]),
-      .win       (win_reg),
-      .count     (count_reg),
-      .count_wide(count_wide_reg),
-      .edge_valid(clk_edge_valid),
-      .edge_tag  (clk_edge_tag),
-      .edge_wide (clk_edge_wide)
+      .hclk        (hclk),
+      .hrst        (hrst),
+      .level       (level[P]),
+      .win         (win_reg),
+      .count       (count_reg),
+      .count_wide  (count_wide_reg),
+      .m_edge_valid(clk_edge_valid),
+      .m_edge_tag  (clk_edge_tag),
+      .m_edge_wide (clk_edge_wide)
   );
 
   always @(posedge hclk) begin
@@ -202,31 +202,31 @@ module mto_ddmtd #(
   // Track each port
   generate
     for (p = 0; p < P; p = p + 1) begin : g_port
-      wire              edge_valid;
-      wire [       N:0] edge_tag;
-      wire [  WIDE_W:0] edge_wide;
-      wire              word_valid;
-      wire              word_ready;
-      wire [WORD_W-1:0] word_data;
-      wire              smp_valid;
-      wire [WORD_W-1:0] smp_data;
-      wire [       2:0] rx_inc;
-      wire [      47:0] phase;
-      wire [      39:0] rate;
+      wire                       edge_valid;
+      wire [                N:0] edge_tag;
+      wire [           WIDE_W:0] edge_wide;
+      wire                       word_valid;
+      wire                       word_ready;
+      wire [         WORD_W-1:0] word_data;
+      wire                       smp_valid;
+      wire [         WORD_W-1:0] smp_data;
+      wire [                2:0] rx_inc;
+      wire [  `MTO_TRK_PH_W-1:0] phase;
+      wire [`MTO_TRK_RATE_W-1:0] rate;
 
       mto_ddmtd_deglitch #(
           .LOG2N (N),
           .WIDE_W(WIDE_W)
       ) u_deglitch (
-          .hclk      (hclk),
-          .hrst      (hrst),
-          .level     (level[p]),
-          .win       (win_reg),
-          .count     (count_reg),
-          .count_wide(count_wide_reg),
-          .edge_valid(edge_valid),
-          .edge_tag  (edge_tag),
-          .edge_wide (edge_wide)
+          .hclk        (hclk),
+          .hrst        (hrst),
+          .level       (level[p]),
+          .win         (win_reg),
+          .count       (count_reg),
+          .count_wide  (count_wide_reg),
+          .m_edge_valid(edge_valid),
+          .m_edge_tag  (edge_tag),
+          .m_edge_wide (edge_wide)
       );
 
       mto_ddmtd_phase #(
@@ -274,17 +274,17 @@ module mto_ddmtd #(
           .LOG2N(N),
           .PER_W(PER_W)
       ) u_fdet (
-          .clk        (clk),
-          .rst        (rst),
-          .s_valid    (smp_valid),
-          .s_period   (smp_data[AGE_W+32+:PER_W]),
-          .s_period_ok(smp_data[WORD_W-1]),
-          .rx_inc     (rx_inc),
-          .stopped    (stopped[p]),
-          .window_end (window_end_reg),
-          .fdet       (fdet[32*p+:32]),
-          .fdet_valid (fdet_valid[p]),
-          .in_range   (in_range[p])
+          .clk         (clk),
+          .rst         (rst),
+          .s_valid     (smp_valid),
+          .s_period    (smp_data[AGE_W+32+:PER_W]),
+          .s_period_ok (smp_data[WORD_W-1]),
+          .rx_inc      (rx_inc),
+          .stopped     (stopped[p]),
+          .window_end  (window_end_reg),
+          .m_fdet      (m_fdet[32*p+:32]),
+          .m_fdet_valid(m_fdet_valid[p]),
+          .in_range    (in_range[p])
       );
 
       mto_ddmtd_tracker #(
@@ -300,8 +300,8 @@ module mto_ddmtd #(
           .s_age       (smp_data[32+:AGE_W]),
           .s_period    (smp_data[AGE_W+32+:PER_W]),
           .s_period_ok (smp_data[WORD_W-1]),
-          .fdet        (fdet[32*p+:32]),
-          .fdet_valid  (fdet_valid[p]),
+          .fdet        (m_fdet[32*p+:32]),
+          .fdet_valid  (m_fdet_valid[p]),
           .in_range    (in_range[p]),
           .stopped     (stopped[p]),
           .phase       (phase),
@@ -310,7 +310,7 @@ module mto_ddmtd #(
           .phase_sample(ph_sample[p])
       );
 
-      assign ph[`MTO_PH_W*p+:`MTO_PH_W] = phase[47:16];
+      assign ph[`MTO_PH_W*p+:`MTO_PH_W] = phase[`MTO_TRK_PH_W-1-:`MTO_PH_W];
 
       mto_ddmtd_merge u_merge (
           .clk           (clk),
@@ -319,7 +319,7 @@ module mto_ddmtd #(
           .s_sfd_valid   (s_sfd_valid[p]),
           .s_sfd_cnt_rise(s_sfd_cnt_rise[CW*p+:CW]),
           .s_sfd_cnt_fall(s_sfd_cnt_fall[CW*p+:CW]),
-          .s_sfd_tag     (s_sfd_tag[4*p+:4]),
+          .s_sfd_tag     (s_sfd_tag[`MTO_TAG_W*p+:`MTO_TAG_W]),
           .phase         (phase),
           .rate          (rate),
           .phase_ok      (ph_ok[p]),
@@ -331,7 +331,7 @@ module mto_ddmtd #(
           .m_mts_gen     (m_mts_gen[`MTO_GEN_W*p+:`MTO_GEN_W]),
           .m_mts_pstep   (m_mts_pstep[`MTO_PSTEP_W*p+:`MTO_PSTEP_W]),
           .m_mts_coarse  (m_mts_coarse[p]),
-          .m_mts_tag     (m_mts_tag[4*p+:4])
+          .m_mts_tag     (m_mts_tag[`MTO_TAG_W*p+:`MTO_TAG_W])
       );
     end
   endgenerate

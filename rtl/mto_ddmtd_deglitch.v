@@ -10,9 +10,9 @@ module mto_ddmtd_deglitch #(
     input  wire [      15:0] win,
     input  wire [ LOG2N-1:0] count,
     input  wire [WIDE_W-1:0] count_wide,
-    output wire              edge_valid,
-    output wire [   LOG2N:0] edge_tag,
-    output wire [  WIDE_W:0] edge_wide
+    output wire              m_edge_valid,
+    output wire [   LOG2N:0] m_edge_tag,
+    output wire [  WIDE_W:0] m_edge_wide
 );
 
   localparam [LOG2N-1:0] MOD = {LOG2N{1'b1}};
@@ -154,8 +154,8 @@ module mto_ddmtd_deglitch #(
     edge_wide_reg <= wide_sum_reg;
   end
 
-  assign edge_valid = edge_valid_reg;
-  assign edge_tag   = edge_tag_reg;
-  assign edge_wide  = edge_wide_reg;
+  assign m_edge_valid = edge_valid_reg;
+  assign m_edge_tag   = edge_tag_reg;
+  assign m_edge_wide  = edge_wide_reg;
 
 endmodule

@@ -12,8 +12,8 @@ module mto_ddmtd_fdet #(
     input  wire [      2:0] rx_inc,
     input  wire             stopped,
     input  wire             window_end,
-    output wire [     31:0] fdet,
-    output wire             fdet_valid,
+    output wire [     31:0] m_fdet,
+    output wire             m_fdet_valid,
     output wire             in_range
 );
 
@@ -267,8 +267,8 @@ module mto_ddmtd_fdet #(
     end
   end
 
-  assign fdet       = fdet_reg;
-  assign fdet_valid = fdet_valid_reg;
-  assign in_range   = in_range_reg;
+  assign m_fdet       = fdet_reg;
+  assign m_fdet_valid = fdet_valid_reg;
+  assign in_range     = in_range_reg;
 
 endmodule

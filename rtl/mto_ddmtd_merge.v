@@ -3,28 +3,31 @@
 `include "mto_defs.vh"
 
 module mto_ddmtd_merge (
-    input  wire                    clk,
-    input  wire                    rst,
-    input  wire [ `MTO_CCNT_W-1:0] count,
-    input  wire                    s_sfd_valid,
-    input  wire [ `MTO_CCNT_W-1:0] s_sfd_cnt_rise,
-    input  wire [ `MTO_CCNT_W-1:0] s_sfd_cnt_fall,
-    input  wire [             3:0] s_sfd_tag,
-    input  wire [            47:0] phase,
-    input  wire [            39:0] rate,
-    input  wire                    phase_ok,
-    input  wire [   `MTO_TS_W-1:0] hist_tod,
-    input  wire [  `MTO_GEN_W-1:0] hist_gen,
-    input  wire [`MTO_PSTEP_W-1:0] hist_pstep,
-    output wire                    m_mts_valid,
-    output wire [   `MTO_TS_W-1:0] m_mts_ts,
-    output wire [  `MTO_GEN_W-1:0] m_mts_gen,
-    output wire [`MTO_PSTEP_W-1:0] m_mts_pstep,
-    output wire                    m_mts_coarse,
-    output wire [             3:0] m_mts_tag
+    input  wire                       clk,
+    input  wire                       rst,
+    input  wire [    `MTO_CCNT_W-1:0] count,
+    input  wire                       s_sfd_valid,
+    input  wire [    `MTO_CCNT_W-1:0] s_sfd_cnt_rise,
+    input  wire [    `MTO_CCNT_W-1:0] s_sfd_cnt_fall,
+    input  wire [     `MTO_TAG_W-1:0] s_sfd_tag,
+    input  wire [  `MTO_TRK_PH_W-1:0] phase,
+    input  wire [`MTO_TRK_RATE_W-1:0] rate,
+    input  wire                       phase_ok,
+    input  wire [      `MTO_TS_W-1:0] hist_tod,
+    input  wire [     `MTO_GEN_W-1:0] hist_gen,
+    input  wire [   `MTO_PSTEP_W-1:0] hist_pstep,
+    output wire                       m_mts_valid,
+    output wire [      `MTO_TS_W-1:0] m_mts_ts,
+    output wire [     `MTO_GEN_W-1:0] m_mts_gen,
+    output wire [   `MTO_PSTEP_W-1:0] m_mts_pstep,
+    output wire                       m_mts_coarse,
+    output wire [     `MTO_TAG_W-1:0] m_mts_tag
 );
 
   localparam CW = `MTO_CCNT_W;
+  localparam TAG_W = `MTO_TAG_W;
+  localparam PHASE_W = `MTO_TRK_PH_W;
+  localparam RATE_W = `MTO_TRK_RATE_W;
   localparam [CW-1:0] HIST_D1 = `MTO_HIST_D + 1;
   localparam [CW-1:0] HIST_D2 = `MTO_HIST_D + 2;
   localparam [1:0] C_MID = 2'd0;
@@ -36,9 +39,10 @@ module mto_ddmtd_merge (
   localparam [30:0] NS_WRAP = 31'd1_000_000_000;
 
   // Choose the counter from the tracked phase on arrival
-  wire [1:0] arr_class = !phase_ok ? C_COARSE : (phase[47] ^ phase[46]) ? C_MID : C_FALL;
+  wire phase_mid = phase[PHASE_W-1] ^ phase[PHASE_W-2];
+  wire [1:0] arr_class = !phase_ok ? C_COARSE : phase_mid ? C_MID : C_FALL;
   wire [CW-1:0] arr_base = (arr_class == C_FALL) ? s_sfd_cnt_fall : s_sfd_cnt_rise;
-  wire arr_next = (arr_class == C_COARSE) || (arr_class == C_FALL && !phase[47]);
+  wire arr_next = (arr_class == C_COARSE) || (arr_class == C_FALL && !phase[PHASE_W-1]);
   wire [CW-1:0] arr_cycle = arr_base + {{(CW - 1) {1'b0}}, arr_next};
   wire [CW-1:0] arr_age = count - arr_cycle;
   wire arr_late = arr_age >= HIST_D1;
@@ -47,7 +51,7 @@ module mto_ddmtd_merge (
   // more, so that the merge runs at cycle m + 17. The spare cycle lets an
   // item attributed to m - 1 near a core edge still arrive in time.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [47:0] phase_back = phase - {{4{rate[39]}}, rate, 4'd0};
+  wire [PHASE_W-1:0] phase_back = phase - {{(PHASE_W - RATE_W - 4) {rate[RATE_W-1]}}, rate, 4'd0};
   /* verilator lint_on UNUSEDSIGNAL */
 
   reg [31:0] back_reg;
@@ -56,7 +60,7 @@ module mto_ddmtd_merge (
   reg [`MTO_PSTEP_W-1:0] hist_pstep_reg;
 
   always @(posedge clk) begin
-    back_reg       <= phase_back[47:16];
+    back_reg       <= phase_back[PHASE_W-1-:32];
     hist_tod_reg   <= hist_tod;
     hist_gen_reg   <= hist_gen;
     hist_pstep_reg <= hist_pstep;
@@ -65,7 +69,7 @@ module mto_ddmtd_merge (
   reg     [SLOTS-1:0] slot_valid_reg;
   reg     [      1:0] slot_class_reg [0:SLOTS-1];
   reg     [   CW-1:0] slot_base_reg  [0:SLOTS-1];
-  reg     [      3:0] slot_tag_reg   [0:SLOTS-1];
+  reg     [TAG_W-1:0] slot_tag_reg   [0:SLOTS-1];
 
   // Find the slot due in this cycle
   reg     [SLOTS-1:0] slot_hit;
@@ -121,7 +125,7 @@ module mto_ddmtd_merge (
   reg [   `MTO_TS_W-1:0] s1_tod_reg;
   reg [  `MTO_GEN_W-1:0] s1_gen_reg;
   reg [`MTO_PSTEP_W-1:0] s1_pstep_reg;
-  reg [             3:0] s1_tag_reg;
+  reg [       TAG_W-1:0] s1_tag_reg;
   reg                    s1_coarse_reg;
 
   always @(posedge clk) begin
@@ -145,7 +149,7 @@ module mto_ddmtd_merge (
   reg [   `MTO_TS_W-1:0] s2_tod_reg;
   reg [  `MTO_GEN_W-1:0] s2_gen_reg;
   reg [`MTO_PSTEP_W-1:0] s2_pstep_reg;
-  reg [             3:0] s2_tag_reg;
+  reg [       TAG_W-1:0] s2_tag_reg;
   reg                    s2_coarse_reg;
 
   always @(posedge clk) begin
@@ -173,7 +177,7 @@ module mto_ddmtd_merge (
   reg  [   `MTO_TS_W-1:0] s3_tod_reg;
   reg  [  `MTO_GEN_W-1:0] s3_gen_reg;
   reg  [`MTO_PSTEP_W-1:0] s3_pstep_reg;
-  reg  [             3:0] s3_tag_reg;
+  reg  [       TAG_W-1:0] s3_tag_reg;
   reg                     s3_coarse_reg;
 
   always @(posedge clk) begin
@@ -201,7 +205,7 @@ module mto_ddmtd_merge (
   reg [`MTO_SEC_W-1:0] s4_sec_reg;
   reg [`MTO_GEN_W-1:0] s4_gen_reg;
   reg [`MTO_PSTEP_W-1:0] s4_pstep_reg;
-  reg [3:0] s4_tag_reg;
+  reg [TAG_W-1:0] s4_tag_reg;
   reg s4_coarse_reg;
 
   always @(posedge clk) begin
@@ -227,7 +231,7 @@ module mto_ddmtd_merge (
   reg  [   `MTO_TS_W-1:0] out_ts_reg;
   reg  [  `MTO_GEN_W-1:0] out_gen_reg;
   reg  [`MTO_PSTEP_W-1:0] out_pstep_reg;
-  reg  [             3:0] out_tag_reg;
+  reg  [       TAG_W-1:0] out_tag_reg;
   reg                     out_coarse_reg;
 
   always @(posedge clk) begin

@@ -1,27 +1,33 @@
 // DDMTD phase tracker of one port
 
+`include "mto_defs.vh"
+
 module mto_ddmtd_tracker #(
     parameter LOG2N  = 14,
     parameter PER_W  = 20,
     parameter AGE_W  = 16,
     parameter XING_Q = 40
 ) (
-    input  wire             clk,
-    input  wire             rst,
-    input  wire             s_valid,
-    input  wire [     31:0] s_phase,
-    input  wire [AGE_W-1:0] s_age,
-    input  wire [PER_W-1:0] s_period,
-    input  wire             s_period_ok,
-    input  wire [     31:0] fdet,
-    input  wire             fdet_valid,
-    input  wire             in_range,
-    input  wire             stopped,
-    output wire [     47:0] phase,
-    output wire [     39:0] rate,
-    output wire             phase_ok,
-    output wire             phase_sample
+    input  wire                       clk,
+    input  wire                       rst,
+    input  wire                       s_valid,
+    input  wire [               31:0] s_phase,
+    input  wire [          AGE_W-1:0] s_age,
+    input  wire [          PER_W-1:0] s_period,
+    input  wire                       s_period_ok,
+    input  wire [               31:0] fdet,
+    input  wire                       fdet_valid,
+    input  wire                       in_range,
+    input  wire                       stopped,
+    output wire [  `MTO_TRK_PH_W-1:0] phase,
+    output wire [`MTO_TRK_RATE_W-1:0] rate,
+    output wire                       phase_ok,
+    output wire                       phase_sample
 );
+
+  localparam PHASE_W = `MTO_TRK_PH_W;
+  localparam RATE_W = `MTO_TRK_RATE_W;
+  localparam BETA_EXT = RATE_W - PHASE_W + LOG2N + 4;
 
   // Age of a sample in 2^-4 core cycles
   localparam A_W = AGE_W + 5;
@@ -38,27 +44,27 @@ module mto_ddmtd_tracker #(
   // Small residuals in a row that give ph_ok
   localparam [1:0] GOOD_SAMPLES = 2'd2;
 
-  reg  [      47:0] phase_reg;
-  reg  [      47:0] phase_next;
-  reg  [      39:0] rate_reg;
-  reg  [      39:0] rate_next;
+  reg  [PHASE_W-1:0] phase_reg;
+  reg  [PHASE_W-1:0] phase_next;
+  reg  [ RATE_W-1:0] rate_reg;
+  reg  [ RATE_W-1:0] rate_next;
 
   // Convert the helper-cycle age to core cycles and add the crossing and
   // the multiply latency
-  wire [   A_W-1:0] age_units = ({{5{1'b0}}, s_age} + SAMPLER_DELAY) << HALF_CYCLE_SHIFT;
-  wire [   A_W-1:0] age_core = age_units + (age_units >> LOG2N) + XING_Q + PIPE_Q;
-  wire              age_ok = ~&s_age;
+  wire [    A_W-1:0] age_units = ({{5{1'b0}}, s_age} + SAMPLER_DELAY) << HALF_CYCLE_SHIFT;
+  wire [    A_W-1:0] age_core = age_units + (age_units >> LOG2N) + XING_Q + PIPE_Q;
+  wire               age_ok = ~&s_age;
 
   // Roll the prediction back by rate x age, one multiplier bit per cycle
-  reg               mul_busy_reg;
-  reg  [STEP_W-1:0] mul_step_reg;
-  reg  [   A_W-1:0] mul_plier_reg;
-  reg  [ ACC_W-1:0] mul_cand_reg;
-  reg  [ ACC_W-1:0] mul_acc_reg;
-  reg  [      31:0] smp_phase_reg;
-  reg               mul_done_reg;
+  reg                mul_busy_reg;
+  reg  [ STEP_W-1:0] mul_step_reg;
+  reg  [    A_W-1:0] mul_plier_reg;
+  reg  [  ACC_W-1:0] mul_cand_reg;
+  reg  [  ACC_W-1:0] mul_acc_reg;
+  reg  [       31:0] smp_phase_reg;
+  reg                mul_done_reg;
 
-  wire              take = s_valid && age_ok && !mul_busy_reg && !mul_done_reg;
+  wire               take = s_valid && age_ok && !mul_busy_reg && !mul_done_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -80,7 +86,7 @@ module mto_ddmtd_tracker #(
     end
     if (take) begin
       mul_plier_reg <= age_core;
-      mul_cand_reg  <= {{(ACC_W - 40) {rate_reg[39]}}, rate_reg};
+      mul_cand_reg  <= {{(ACC_W - RATE_W) {rate_reg[RATE_W-1]}}, rate_reg};
       mul_acc_reg   <= {ACC_W{1'b0}};
       smp_phase_reg <= s_phase;
     end else if (mul_busy_reg) begin
@@ -91,8 +97,8 @@ module mto_ddmtd_tracker #(
   end
 
   // Take residual at the edge, wrapped to half a cycle
-  reg        res_valid_reg;
-  reg [47:0] res_reg;
+  reg               res_valid_reg;
+  reg [PHASE_W-1:0] res_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -103,23 +109,24 @@ module mto_ddmtd_tracker #(
     res_reg <= {smp_phase_reg, 16'd0} + mul_acc_reg[ACC_W-1:4] - phase_reg;
   end
 
-  wire        res_small = (res_reg[47:45] == 3'b000) || (res_reg[47:45] == 3'b111);
-  wire [47:0] res_alpha = {{2{res_reg[47]}}, res_reg[47:2]};
-  wire [39:0] res_beta = {{(LOG2N - 4) {res_reg[47]}}, res_reg[47:LOG2N+4]};
+  wire res_small = (res_reg[PHASE_W-1-:3] == 3'b000) || (res_reg[PHASE_W-1-:3] == 3'b111);
+  wire [PHASE_W-1:0] res_alpha = {{2{res_reg[PHASE_W-1]}}, res_reg[PHASE_W-1:2]};
+  wire [RATE_W-1:0] res_beta = {{BETA_EXT{res_reg[PHASE_W-1]}}, res_reg[PHASE_W-1:LOG2N+4]};
 
   // Restart after a stop, and after a helper reset, which the first sample
   // then shows by having no beat period
-  wire        restart = stopped || (s_valid && !s_period_ok);
+  wire restart = stopped || (s_valid && !s_period_ok);
 
   // Seed the rate from the detector (rate = -d)
-  reg         seed_ok_reg;
-  reg  [39:0] seed_reg;
-  wire [39:0] seed_new = (fdet == 32'h8000_0000) ? 40'h7F_FFFF_FFFF : -{fdet, 8'd0};
+  reg seed_ok_reg;
+  reg [RATE_W-1:0] seed_reg;
+  wire [RATE_W-1:0] seed_new = (fdet == 32'h8000_0000) ? {1'b0, {(RATE_W - 1) {1'b1}}} :
+      -{fdet, {(RATE_W - 32) {1'b0}}};
 
   always @(posedge clk) begin
     if (rst) begin
       seed_ok_reg <= 1'b0;
-      seed_reg    <= 40'd0;
+      seed_reg    <= {RATE_W{1'b0}};
     end else if (restart) begin
       seed_ok_reg <= 1'b0;
     end else if (fdet_valid) begin
@@ -133,15 +140,16 @@ module mto_ddmtd_tracker #(
   // old rate, so it is off by the rate step times the age of the sample.
   // The seed is -fdet, so the step is the negated sum of fdet and the rate.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [     39:0] seed_gap = {fdet, 8'd0} + rate_reg;
+  wire [RATE_W-1:0] seed_gap = {fdet, {(RATE_W - 32) {1'b0}}} + rate_reg;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire             seed_far = seed_gap[39] ? !(&seed_gap[38:42-LOG2N]) : |seed_gap[38:42-LOG2N];
-  reg              seed_jump_reg;
+  wire seed_far = seed_gap[RATE_W-1] ? !(&seed_gap[RATE_W-2:RATE_W+2-LOG2N]) :
+      |seed_gap[RATE_W-2:RATE_W+2-LOG2N];
+  reg seed_jump_reg;
 
   // Supervise the gap between samples
-  reg  [PER_W-1:0] gap_reg;
-  reg  [PER_W-1:0] gap_limit_reg;
-  wire             gap_over = gap_reg > gap_limit_reg;
+  reg [PER_W-1:0] gap_reg;
+  reg [PER_W-1:0] gap_limit_reg;
+  wire gap_over = gap_reg > gap_limit_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -166,7 +174,7 @@ module mto_ddmtd_tracker #(
   reg       sample_reg;
 
   always @* begin
-    phase_next = phase_reg + {{8{rate_reg[39]}}, rate_reg};
+    phase_next = phase_reg + {{(PHASE_W - RATE_W) {rate_reg[RATE_W-1]}}, rate_reg};
     rate_next  = rate_reg;
     acq_next    = acq_reg;
     good_next   = good_reg;
@@ -207,8 +215,8 @@ module mto_ddmtd_tracker #(
 
   always @(posedge clk) begin
     if (rst) begin
-      phase_reg  <= 48'd0;
-      rate_reg   <= 40'd0;
+      phase_reg  <= {PHASE_W{1'b0}};
+      rate_reg   <= {RATE_W{1'b0}};
       acq_reg    <= 1'b1;
       seeded_reg <= 1'b0;
       good_reg   <= 2'd0;

@@ -48,6 +48,12 @@
 // Generation tag
 `define MTO_GEN_W 8
 
+// Frame tag that pairs an SFD with its parse result
+`define MTO_TAG_W 4
+
+// Byte offset of the PTP header in a frame
+`define MTO_HOFF_W 11
+
 // Pending known step carried with a timestamp, signed, 2^-16 ns
 `define MTO_PSTEP_W 48
 
@@ -113,6 +119,8 @@
 
 // Fixed-point widths
 `define MTO_PH_W 32
+`define MTO_TRK_PH_W 48
+`define MTO_TRK_RATE_W 40
 `define MTO_FDET_W 32
 `define MTO_FFW_W 40
 `define MTO_TRIM_W 40

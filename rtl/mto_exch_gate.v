@@ -21,8 +21,8 @@ module mto_exch_gate (
     input  wire [63:0] s_x,
     input  wire [31:0] s_big_sec,
     input  wire [31:0] s_big_ns,
-    output wire        ofs_valid,
-    output wire [63:0] ofs,
+    output wire        m_ofs_valid,
+    output wire [63:0] m_ofs,
     output wire [63:0] sts_ofs,
     output wire [31:0] sts_mpd,
     output wire        sts_ofs_big,
@@ -407,8 +407,8 @@ module mto_exch_gate (
     end
   end
 
-  assign ofs_valid   = ofs_valid_reg;
-  assign ofs         = ofs_reg;
+  assign m_ofs_valid = ofs_valid_reg;
+  assign m_ofs       = ofs_reg;
   assign sts_ofs     = pred_reg;
   assign sts_mpd     = sts_mpd_reg;
   assign sts_ofs_big = big_reg;

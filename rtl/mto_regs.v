@@ -72,13 +72,13 @@ module mto_regs #(
     output wire                    commit_applied,
     output wire                    commit_handover,
 
-    output wire                    step_valid,
-    output wire [  `MTO_SEC_W-1:0] step_sec,
-    output wire [   `MTO_NS_W-1:0] step_ns,
-    output wire [`MTO_TFRAC_W-1:0] step_frac,
+    output wire                    m_step_valid,
+    output wire [  `MTO_SEC_W-1:0] m_step_sec,
+    output wire [   `MTO_NS_W-1:0] m_step_ns,
+    output wire [`MTO_TFRAC_W-1:0] m_step_frac,
 
-    output wire        pstep_valid,
-    output wire [63:0] pstep_add,
+    output wire        m_pstep_valid,
+    output wire [63:0] m_pstep_add,
 
     input wire [`MTO_SEC_W-1:0] tod_sec,
     input wire [ `MTO_NS_W-1:0] tod_ns,
@@ -322,8 +322,8 @@ module mto_regs #(
       .sts_cand_valid(sts_cand_valid),
       .sts_ref_valid(sts_ref_valid),
       .commit_handover(commit_handover),
-      .pstep_valid(pstep_valid),
-      .pstep_add(pstep_add)
+      .m_pstep_valid(m_pstep_valid),
+      .m_pstep_add(m_pstep_add)
   );
 
   // Commit status
@@ -457,12 +457,12 @@ module mto_regs #(
   assign commit_applied = commit_applied_reg;
 
   // Step amount from the bank copied at the epoch
-  assign step_valid = step_valid_reg;
-  assign step_sec = {
+  assign m_step_valid = step_valid_reg;
+  assign m_step_sec = {
     act_reg[`MTO_RM_SH_STEP_SEC_HI_SEC_HI], act_reg[`MTO_RM_SH_STEP_SEC_LO_SEC_LO]
   };
-  assign step_ns = act_reg[`MTO_RM_SH_STEP_NS_NS];
-  assign step_frac = act_reg[`MTO_RM_SH_STEP_FRAC_FRAC];
+  assign m_step_ns = act_reg[`MTO_RM_SH_STEP_NS_NS];
+  assign m_step_frac = act_reg[`MTO_RM_SH_STEP_FRAC_FRAC];
 
   generate
     for (g = 0; g < P; g = g + 1) begin : g_port

@@ -31,8 +31,8 @@ module mto_regs_pstep #(
     input wire        sts_ref_valid,
 
     output wire        commit_handover,
-    output wire        pstep_valid,
-    output wire [63:0] pstep_add
+    output wire        m_pstep_valid,
+    output wire [63:0] m_pstep_add
 );
 
   localparam P = NUM_PORTS;
@@ -246,7 +246,7 @@ module mto_regs_pstep #(
   end
 
   assign commit_handover = handover_reg;
-  assign pstep_valid     = pstep_valid_reg;
-  assign pstep_add       = pstep_add_reg;
+  assign m_pstep_valid   = pstep_valid_reg;
+  assign m_pstep_add     = pstep_add_reg;
 
 endmodule

@@ -18,13 +18,13 @@ module mto_rxts #(
     output wire                    m_sfd_valid,
     output wire [ `MTO_CCNT_W-1:0] m_sfd_cnt_rise,
     output wire [ `MTO_CCNT_W-1:0] m_sfd_cnt_fall,
-    output wire [             3:0] m_sfd_tag,
+    output wire [  `MTO_TAG_W-1:0] m_sfd_tag,
     input  wire                    s_mts_valid,
     input  wire [   `MTO_TS_W-1:0] s_mts_ts,
     input  wire [  `MTO_GEN_W-1:0] s_mts_gen,
     input  wire [`MTO_PSTEP_W-1:0] s_mts_pstep,
     input  wire                    s_mts_coarse,
-    input  wire [             3:0] s_mts_tag,
+    input  wire [  `MTO_TAG_W-1:0] s_mts_tag,
     output wire                    m_rec_valid,
     output wire [  `MTO_RXR_W-1:0] m_rec,
     input  wire [            31:0] cfg_rx_lat,
@@ -38,7 +38,7 @@ module mto_rxts #(
   localparam WORD_W = 72;
   localparam [WORD_W-1:0] IDLE_WORD = {8'hFF, {8{`MTO_XGMII_IDLE}}};
   localparam CNT_W = `MTO_CCNT_W;
-  localparam TAG_W = 4;
+  localparam TAG_W = `MTO_TAG_W;
   localparam TAGS = 16;
 
   // SFD item {frame, cnt_rise, cnt_fall, lane4}
@@ -106,19 +106,19 @@ module mto_rxts #(
   assign m_rx_ctrl = pass_d2_reg[71:64];
 
   // Parse the input word
-  wire                  sof;
-  wire [           2:0] sof_lane;
-  wire                  eof;
-  wire [`MTO_PST_W-1:0] status;
-  wire                  event_msg;
-  wire [ `MTO_PR_W-1:0] msg;
+  wire                   sof;
+  wire [            2:0] sof_lane;
+  wire                   eof;
+  wire [ `MTO_PST_W-1:0] status;
+  wire                   event_msg;
+  wire [  `MTO_PR_W-1:0] msg;
   /* verilator lint_off UNUSEDSIGNAL */
   // Outputs the RX path does not need
-  wire                  ptp;
-  wire                  fcs_ok;
-  wire [          10:0] hdr_off;
-  wire                  one_step;
-  wire [          10:0] one_step_off;
+  wire                   ptp;
+  wire                   fcs_ok;
+  wire [`MTO_HOFF_W-1:0] hdr_off;
+  wire                   one_step;
+  wire [`MTO_HOFF_W-1:0] one_step_off;
   /* verilator lint_on UNUSEDSIGNAL */
 
   mto_ptp_parser u_parser (

@@ -137,13 +137,13 @@ module mto_top #(
   wire [             P-1:0] sfd_valid;
   wire [ `MTO_CCNT_W*P-1:0] sfd_cnt_rise;
   wire [ `MTO_CCNT_W*P-1:0] sfd_cnt_fall;
-  wire [           4*P-1:0] sfd_tag;
+  wire [  `MTO_TAG_W*P-1:0] sfd_tag;
   wire [             P-1:0] mts_valid;
   wire [   `MTO_TS_W*P-1:0] mts_ts;
   wire [  `MTO_GEN_W*P-1:0] mts_gen;
   wire [`MTO_PSTEP_W*P-1:0] mts_pstep;
   wire [             P-1:0] mts_coarse;
-  wire [           4*P-1:0] mts_tag;
+  wire [  `MTO_TAG_W*P-1:0] mts_tag;
   wire [   `MTO_PH_W*P-1:0] ph;
   wire [             P-1:0] ph_ok;
   wire [             P-1:0] ph_sample;
@@ -256,12 +256,12 @@ module mto_top #(
       .cfg_cand_master_id(cfg_cand_master_id),
       .commit_applied    (commit_applied),
       .commit_handover   (commit_handover),
-      .pstep_valid       (pstep_valid),
-      .pstep_add         (pstep_add),
-      .step_valid        (step_valid),
-      .step_sec          (step_sec),
-      .step_ns           (step_ns),
-      .step_frac         (step_frac),
+      .m_pstep_valid     (pstep_valid),
+      .m_pstep_add       (pstep_add),
+      .m_step_valid      (step_valid),
+      .m_step_sec        (step_sec),
+      .m_step_ns         (step_ns),
+      .m_step_frac       (step_frac),
       .tod_sec           (m_tod_sec),
       .tod_ns            (m_tod_ns),
       .tod_frac          (m_tod_frac),
@@ -437,15 +437,15 @@ module mto_top #(
       .s_rx_rec          (rx_rec),
       .s_tx_valid        (tx_rec_valid),
       .s_tx_rec          (tx_rec),
-      .ofs_valid         (ofs_valid),
-      .ofs               (ofs),
+      .m_ofs_valid       (ofs_valid),
+      .m_ofs             (ofs),
       .sts_ofs           (sts_ofs),
       .sts_mpd           (sts_mpd),
       .sts_ofs_big       (sts_ofs_big),
       .sts_big_sec       (sts_big_sec),
       .sts_big_ns        (sts_big_ns),
       .cnt_inc           (cnt_inc_exch),
-      .cand_ofs_valid    (cand_ofs_valid),
+      .m_cand_ofs_valid  (cand_ofs_valid),
       .sts_cand_valid    (sts_cand_valid),
       .sts_cand_ofs      (sts_cand_ofs),
       .sts_cand_mpd      (sts_cand_mpd),
@@ -482,8 +482,8 @@ module mto_top #(
       .ph            (ph),
       .ph_ok         (ph_ok),
       .ph_sample     (ph_sample),
-      .fdet          (fdet),
-      .fdet_valid    (fdet_valid),
+      .m_fdet        (fdet),
+      .m_fdet_valid  (fdet_valid),
       .in_range      (in_range),
       .stopped       (stopped)
   );
@@ -520,13 +520,13 @@ module mto_top #(
           .m_sfd_valid   (sfd_valid[p]),
           .m_sfd_cnt_rise(sfd_cnt_rise[`MTO_CCNT_W*p+:`MTO_CCNT_W]),
           .m_sfd_cnt_fall(sfd_cnt_fall[`MTO_CCNT_W*p+:`MTO_CCNT_W]),
-          .m_sfd_tag     (sfd_tag[4*p+:4]),
+          .m_sfd_tag     (sfd_tag[`MTO_TAG_W*p+:`MTO_TAG_W]),
           .s_mts_valid   (mts_valid[p]),
           .s_mts_ts      (mts_ts[`MTO_TS_W*p+:`MTO_TS_W]),
           .s_mts_gen     (mts_gen[`MTO_GEN_W*p+:`MTO_GEN_W]),
           .s_mts_pstep   (mts_pstep[`MTO_PSTEP_W*p+:`MTO_PSTEP_W]),
           .s_mts_coarse  (mts_coarse[p]),
-          .s_mts_tag     (mts_tag[4*p+:4]),
+          .s_mts_tag     (mts_tag[`MTO_TAG_W*p+:`MTO_TAG_W]),
           .m_rec_valid   (rx_rec_valid[p]),
           .m_rec         (rx_rec[`MTO_RXR_W*p+:`MTO_RXR_W]),
           .cfg_rx_lat    (cfg_rx_lat[32*p+:32]),

@@ -36,20 +36,20 @@ module mto_txts #(
   localparam NUMS = 1 << NUM_W;
 
   // Parse the input word
-  wire                  sof;
-  wire [           2:0] sof_lane;
-  wire                  eof;
-  wire [`MTO_PST_W-1:0] status;
-  wire                  event_msg;
+  wire                   sof;
+  wire [            2:0] sof_lane;
+  wire                   eof;
+  wire [ `MTO_PST_W-1:0] status;
+  wire                   event_msg;
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the header fields of the bundle reach the TX record
-  wire [ `MTO_PR_W-1:0] msg;
-  wire                  ptp;
-  wire                  fcs_ok;
-  wire [          10:0] hdr_off;
+  wire [  `MTO_PR_W-1:0] msg;
+  wire                   ptp;
+  wire                   fcs_ok;
+  wire [`MTO_HOFF_W-1:0] hdr_off;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire                  one_step;
-  wire [          10:0] one_step_off;
+  wire                   one_step;
+  wire [`MTO_HOFF_W-1:0] one_step_off;
 
   mto_ptp_parser u_parser (
       .clk           (clk),

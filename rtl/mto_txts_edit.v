@@ -3,20 +3,20 @@
 `include "mto_defs.vh"
 
 module mto_txts_edit (
-    input  wire                 clk,
-    input  wire                 rst,
-    input  wire [         63:0] s_data,
-    input  wire [          7:0] s_ctrl,
-    input  wire                 s_sof,
-    input  wire                 s_sof_lane4,
-    input  wire                 s_one_step,
-    input  wire [         10:0] s_one_step_off,
-    input  wire [         63:0] s_one_step_corr,
-    input  wire [`MTO_TS_W-1:0] s_ts,
-    input  wire                 cfg_one_step_en,
-    output wire [         63:0] m_data,
-    output wire [          7:0] m_ctrl,
-    output wire                 m_commit
+    input  wire                   clk,
+    input  wire                   rst,
+    input  wire [           63:0] s_data,
+    input  wire [            7:0] s_ctrl,
+    input  wire                   s_sof,
+    input  wire                   s_sof_lane4,
+    input  wire                   s_one_step,
+    input  wire [`MTO_HOFF_W-1:0] s_one_step_off,
+    input  wire [           63:0] s_one_step_corr,
+    input  wire [  `MTO_TS_W-1:0] s_ts,
+    input  wire                   cfg_one_step_en,
+    output wire [           63:0] m_data,
+    output wire [            7:0] m_ctrl,
+    output wire                   m_commit
 );
 
   localparam LAT = `MTO_TX_LAT;
@@ -37,7 +37,7 @@ module mto_txts_edit (
   localparam [POS_W-1:0] LAST_AFTER_HDR = 12'd47;
   localparam [POS_W-1:0] LANE4_SHIFT = 12'd4;
   localparam [POS_W-1:0] PATCH_BEFORE_HDR = 12'd2;
-  localparam [10:0] ETH_HDR_MAX = 11'd22;
+  localparam [`MTO_HOFF_W-1:0] ETH_HDR_MAX = 22;
   localparam CHUNK_W = 4;
   localparam PATCH_OCTETS = 4 << CHUNK_W;
   localparam CORR_AT = 10;

@@ -103,7 +103,7 @@ bind mto_ddmtd mto_ddmtd_chk #(
     .ph_ok      (ph_ok),
     .in_range   (in_range),
     .stopped    (stopped),
-    .fdet_valid (fdet_valid),
+    .fdet_valid (m_fdet_valid),
     .m_mts_valid(m_mts_valid)
 );
 

@@ -159,8 +159,8 @@ module tb_ddmtd;
       .ph            (d10_ph),
       .ph_ok         (d10_ph_ok),
       .ph_sample     (d10_ph_sample),
-      .fdet          (d10_fdet),
-      .fdet_valid    (d10_fdet_valid),
+      .m_fdet          (d10_fdet),
+      .m_fdet_valid    (d10_fdet_valid),
       .in_range      (d10_in_range),
       .stopped       (d10_stopped)
   );
@@ -191,8 +191,8 @@ module tb_ddmtd;
       .ph            (d14_ph),
       .ph_ok         (d14_ph_ok),
       .ph_sample     (d14_ph_sample),
-      .fdet          (d14_fdet),
-      .fdet_valid    (d14_fdet_valid),
+      .m_fdet          (d14_fdet),
+      .m_fdet_valid    (d14_fdet_valid),
       .in_range      (d14_in_range),
       .stopped       (d14_stopped)
   );
@@ -223,8 +223,8 @@ module tb_ddmtd;
       .ph            (d16_ph),
       .ph_ok         (d16_ph_ok),
       .ph_sample     (d16_ph_sample),
-      .fdet          (d16_fdet),
-      .fdet_valid    (d16_fdet_valid),
+      .m_fdet          (d16_fdet),
+      .m_fdet_valid    (d16_fdet_valid),
       .in_range      (d16_in_range),
       .stopped       (d16_stopped)
   );

@@ -3,21 +3,21 @@
 `include "mto_defs.vh"
 
 module mto_ptp_parser (
-    input  wire                  clk,
-    input  wire                  rst,
-    input  wire [          63:0] s_data,
-    input  wire [           7:0] s_ctrl,
-    output wire                  m_sof,
-    output wire [           2:0] m_sof_lane,
-    output wire                  m_eof,
-    output wire [`MTO_PST_W-1:0] m_status,
-    output wire                  m_ptp,
-    output wire                  m_event,
-    output wire [ `MTO_PR_W-1:0] m_msg,
-    output wire                  m_fcs_ok,
-    output wire [          10:0] m_hdr_off,
-    output wire                  m_one_step,
-    output wire [          10:0] m_one_step_off
+    input  wire                   clk,
+    input  wire                   rst,
+    input  wire [           63:0] s_data,
+    input  wire [            7:0] s_ctrl,
+    output wire                   m_sof,
+    output wire [            2:0] m_sof_lane,
+    output wire                   m_eof,
+    output wire [ `MTO_PST_W-1:0] m_status,
+    output wire                   m_ptp,
+    output wire                   m_event,
+    output wire [  `MTO_PR_W-1:0] m_msg,
+    output wire                   m_fcs_ok,
+    output wire [`MTO_HOFF_W-1:0] m_hdr_off,
+    output wire                   m_one_step,
+    output wire [`MTO_HOFF_W-1:0] m_one_step_off
 );
 
   localparam LANES = 8;
@@ -479,18 +479,18 @@ module mto_ptp_parser (
   );
 
   // Snapshot the frame summary before a following frame reloads stage 1
-  reg              end_d3_reg;
-  reg              term_d3_reg;
-  reg              runt_d3_reg;
-  reg              cls_len_d3_reg;
-  reg              len_hdr_d3_reg;
-  reg              len_ts_d3_reg;
-  reg              len_port_d3_reg;
-  reg              is_ip_d3_reg;
-  reg              eth_ptp_d3_reg;
-  reg  [      1:0] encap_d3_reg;
-  reg  [     10:0] hdr_off_d3_reg;
-  wire [POS_W-1:0] payload_d2 = len_d2_reg - FCS_BYTES;
+  reg                    end_d3_reg;
+  reg                    term_d3_reg;
+  reg                    runt_d3_reg;
+  reg                    cls_len_d3_reg;
+  reg                    len_hdr_d3_reg;
+  reg                    len_ts_d3_reg;
+  reg                    len_port_d3_reg;
+  reg                    is_ip_d3_reg;
+  reg                    eth_ptp_d3_reg;
+  reg  [            1:0] encap_d3_reg;
+  reg  [`MTO_HOFF_W-1:0] hdr_off_d3_reg;
+  wire [      POS_W-1:0] payload_d2 = len_d2_reg - FCS_BYTES;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -510,7 +510,7 @@ module mto_ptp_parser (
     is_ip_d3_reg    <= is_ip_reg;
     eth_ptp_d3_reg  <= eth_ptp_reg;
     encap_d3_reg    <= is_ip_reg ? encap_reg : `MTO_ENC_ETH;
-    hdr_off_d3_reg  <= hdr_off[10:0];
+    hdr_off_d3_reg  <= hdr_off[`MTO_HOFF_W-1:0];
   end
 
   // Mark the word that holds header octet 15, the last correctionField octet.
@@ -518,7 +518,7 @@ module mto_ptp_parser (
   // cannot be cleared by the next frame before stage 3 reads them.
   reg corr_end_d3_reg;
   reg corr_end_ip_d3_reg;
-  reg [10:0] corr_end_off_d3_reg;
+  reg [`MTO_HOFF_W-1:0] corr_end_off_d3_reg;
   wire corr_end_d2 = active_d2_reg && !end_d2_reg && (rel_d2[POS_W-1:3] == CORR_LAST[POS_W-1:3]);
 
   always @(posedge clk) begin
@@ -531,7 +531,7 @@ module mto_ptp_parser (
 
   always @(posedge clk) begin
     corr_end_ip_d3_reg  <= is_ip_reg;
-    corr_end_off_d3_reg <= hdr_off[10:0];
+    corr_end_off_d3_reg <= hdr_off[`MTO_HOFF_W-1:0];
   end
 
   // Judge frame status in stage 3
@@ -585,7 +585,7 @@ module mto_ptp_parser (
   // An IP strobe taken before the IP header offset was known lands on an
   // Ethernet offset and is dropped here by the Ethernet class check.
   reg one_step_reg;
-  reg [10:0] one_step_off_reg;
+  reg [`MTO_HOFF_W-1:0] one_step_off_reg;
   wire        one_step_net = corr_end_ip_d3_reg ?
       (is_ip_reg && (encap_reg == `MTO_ENC_IPV4) && udp_ok) : eth_ptp_reg;
   wire        one_step_next = corr_end_d3_reg && one_step_net && (version == PTP_VERSION) &&
@@ -607,13 +607,13 @@ module mto_ptp_parser (
   assign m_one_step_off = one_step_off_reg;
 
   // Register frame result
-  reg                  eof_reg;
-  reg [`MTO_PST_W-1:0] status_reg;
-  reg                  ptp_reg;
-  reg                  event_reg;
-  reg                  fcs_ok_reg;
-  reg [          10:0] hdr_off_reg;
-  reg [           1:0] encap_out_reg;
+  reg                   eof_reg;
+  reg [ `MTO_PST_W-1:0] status_reg;
+  reg                   ptp_reg;
+  reg                   event_reg;
+  reg                   fcs_ok_reg;
+  reg [`MTO_HOFF_W-1:0] hdr_off_reg;
+  reg [            1:0] encap_out_reg;
 
   always @(posedge clk) begin
     if (rst) begin
