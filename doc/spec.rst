@@ -416,9 +416,14 @@ status FIFO. All three FIFOs are ``mto_async_fifo`` instances.
 FIFO     Entries  Width  Entry
 =======  =======  =====  ====================================================
 SFD      4        17     ``{frame[3:0], cnt_rise[5:0], cnt_fall[5:0], lane4}``
-Result   4        358    ``{frame[3:0], status[2:0], event, msg[349:0]}``
+Result   4        341    ``{frame[3:0], status[2:0], event, fields[332:0]}``
 Status   16       4      ``{orphan, status[2:0]}``
 =======  =======  =====  ====================================================
+
+The result carries only the message fields that the exchange and the host
+records read: ``{req_id, body_ts, seq_id, src_id, corr, two_step, domain,
+msg_type}``. The encapsulation and the other 15 flag bits are not carried,
+and they are zero in ``m_rec``.
 
 ``frame`` is a 4-bit counter incremented at each taken SOF and cleared by
 ``rx_rst``. An SOF is taken when neither the SFD FIFO nor the result FIFO is

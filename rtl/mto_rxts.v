@@ -47,8 +47,9 @@ module mto_rxts #(
   localparam ITEM_RISE_LSB = CNT_W + 1;
   localparam ITEM_FALL_LSB = 1;
 
-  // Result of a taken frame {frame, status, event, msg}
-  localparam RES_W = TAG_W + `MTO_PST_W + 1 + `MTO_PR_W;
+  // Result of a taken frame {frame, status, event, message fields}
+  localparam MSG_W = 4 + 8 + 1 + 64 + 80 + 16 + `MTO_WTS_W + 80;
+  localparam RES_W = TAG_W + `MTO_PST_W + 1 + MSG_W;
   localparam RES_FRAME_LSB = RES_W - TAG_W;
   localparam RES_STATUS_LSB = RES_FRAME_LSB - `MTO_PST_W;
   localparam RES_EVENT = RES_STATUS_LSB - 1;
@@ -111,7 +112,9 @@ module mto_rxts #(
   wire                   eof;
   wire [ `MTO_PST_W-1:0] status;
   wire                   event_msg;
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [  `MTO_PR_W-1:0] msg;
+  /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_off UNUSEDSIGNAL */
   // Outputs the RX path does not need
   wire                   ptp;
@@ -262,12 +265,28 @@ module mto_rxts #(
   // Write the result of a taken frame one cycle after m_eof, never ahead of
   // its own item. A frame that was not taken sends only its status, and an
   // OK frame that came too soon counts as an orphan.
-  reg              res_in_valid_reg;
-  reg  [RES_W-1:0] res_in_reg;
-  reg              sts_in_valid_reg;
-  reg  [STS_W-1:0] sts_in_reg;
-  wire             sts_orphan = !oldest_spaced && (status == `MTO_PST_OK);
-  wire             sts_bad = (status != `MTO_PST_OK) && (status != `MTO_PST_NOT_PTP);
+  reg res_in_valid_reg;
+  reg [RES_W-1:0] res_in_reg;
+  reg sts_in_valid_reg;
+  reg [STS_W-1:0] sts_in_reg;
+  wire sts_orphan = !oldest_spaced && (status == `MTO_PST_OK);
+  wire sts_bad = (status != `MTO_PST_OK) && (status != `MTO_PST_NOT_PTP);
+
+  // Carry only the message fields that the exchange and the host records
+  // read. The encapsulation and every flag but two-step stay behind.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [15:0] msg_flags = msg[`MTO_PR_FLAGS];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [MSG_W-1:0] msg_kept = {
+    msg[`MTO_PR_REQ_ID],
+    msg[`MTO_PR_BODY_TS],
+    msg[`MTO_PR_SEQ_ID],
+    msg[`MTO_PR_SRC_ID],
+    msg[`MTO_PR_CORR],
+    msg_flags[`MTO_FLAG_TWO_STEP],
+    msg[`MTO_PR_DOMAIN],
+    msg[`MTO_PR_MSG_TYPE]
+  };
 
   always @(posedge rx_clk) begin
     if (rx_rst) begin
@@ -278,7 +297,7 @@ module mto_rxts #(
       sts_in_valid_reg <= eof && !oldest_taken && (sts_orphan || sts_bad);
     end
     if (eof) begin
-      res_in_reg <= {eof_frame, status, event_msg, msg};
+      res_in_reg <= {eof_frame, status, event_msg, msg_kept};
       sts_in_reg <= {sts_orphan, status};
     end
   end
@@ -488,25 +507,53 @@ module mto_rxts #(
   end
 
   // Queue the final timestamps
-  reg [TAG_W-1:0] q_tag_reg[0:QDEPTH-1];
-  reg [`MTO_TS_W-1:0] q_ts_reg[0:QDEPTH-1];
-  reg [`MTO_GEN_W-1:0] q_gen_reg[0:QDEPTH-1];
-  reg [`MTO_PSTEP_W-1:0] q_pstep_reg[0:QDEPTH-1];
-  reg q_coarse_reg[0:QDEPTH-1];
-  reg [`MTO_GEN_W-1:0] q_cfg_gen_reg[0:QDEPTH-1];
-  reg [QPTR_W-1:0] q_rd_reg;
-  reg [QPTR_W-1:0] q_wr_reg;
-  reg [QPTR_W:0] q_cnt_reg;
-  wire q_any = (q_cnt_reg != {(QPTR_W + 1) {1'b0}});
-  wire q_full = (q_cnt_reg == QDEPTH);
-  wire q_push = adj2_valid_reg;
+  reg  [       TAG_W-1:0] q_tag_reg                                        [0:QDEPTH-1];
+  reg  [   `MTO_TS_W-1:0] q_ts_reg                                         [0:QDEPTH-1];
+  reg  [  `MTO_GEN_W-1:0] q_gen_reg                                        [0:QDEPTH-1];
+  reg  [`MTO_PSTEP_W-1:0] q_pstep_reg                                      [0:QDEPTH-1];
+  reg                     q_coarse_reg                                     [0:QDEPTH-1];
+  reg  [  `MTO_GEN_W-1:0] q_cfg_gen_reg                                    [0:QDEPTH-1];
+  reg  [      QPTR_W-1:0] q_rd_reg;
+  reg  [      QPTR_W-1:0] q_wr_reg;
+  reg  [        QPTR_W:0] q_cnt_reg;
+  wire                    q_any = (q_cnt_reg != {(QPTR_W + 1) {1'b0}});
+  wire                    q_full = (q_cnt_reg == QDEPTH);
+  wire                    q_push = adj2_valid_reg;
 
   // Hold one result and pair it with the queue head by frame number
-  reg res_valid_reg;
-  reg [RES_W-1:0] res_reg;
-  wire [TAG_W-1:0] res_frame = res_reg[RES_FRAME_LSB+:TAG_W];
-  wire [`MTO_PST_W-1:0] res_status = res_reg[RES_STATUS_LSB+:`MTO_PST_W];
-  wire res_event = res_reg[RES_EVENT];
+  reg                     res_valid_reg;
+  reg  [       RES_W-1:0] res_reg;
+  wire [       TAG_W-1:0] res_frame = res_reg[RES_FRAME_LSB+:TAG_W];
+  wire [  `MTO_PST_W-1:0] res_status = res_reg[RES_STATUS_LSB+:`MTO_PST_W];
+  wire                    res_event = res_reg[RES_EVENT];
+
+  // Restore the message layout, with zeros in the fields not carried
+  wire [             3:0] res_type;
+  wire [             7:0] res_domain;
+  wire                    res_two_step;
+  wire [            63:0] res_corr;
+  wire [            79:0] res_src;
+  wire [            15:0] res_seq;
+  wire [  `MTO_WTS_W-1:0] res_body;
+  wire [            79:0] res_req;
+  reg  [   `MTO_PR_W-1:0] res_msg;
+
+  assign {res_req, res_body, res_seq, res_src, res_corr, res_two_step, res_domain, res_type} =
+      res_reg[MSG_W-1:0];
+
+  always @(*) begin
+    res_msg = {`MTO_PR_W{1'b0}};
+    res_msg[`MTO_PR_MSG_TYPE] = res_type;
+    res_msg[`MTO_PR_DOMAIN] = res_domain;
+    res_msg[`MTO_PR_CORR] = res_corr;
+    res_msg[`MTO_PR_SRC_ID] = res_src;
+    res_msg[`MTO_PR_SEQ_ID] = res_seq;
+    res_msg[`MTO_PR_BODY_TS] = res_body;
+    res_msg[`MTO_PR_REQ_ID] = res_req;
+    res_msg[`MTO_PR_FLAGS] = {
+      {(15 - `MTO_FLAG_TWO_STEP) {1'b0}}, res_two_step, {`MTO_FLAG_TWO_STEP{1'b0}}
+    };
+  end
   wire [TAG_W-1:0] tag_diff = res_frame - q_tag_reg[q_rd_reg];
   wire item_pending = sfd_m_valid || sfd_valid_reg || (merge_cnt_reg != stale_cnt_reg) ||
       adj1_valid_reg || adj2_valid_reg;
@@ -567,7 +614,7 @@ module mto_rxts #(
       rec_valid_reg <= rec_valid_next;
     end
     if (rec_valid_next) begin
-      rec_reg[`MTO_RXR_PR]      <= res_reg[`MTO_PR_W-1:0];
+      rec_reg[`MTO_RXR_PR]      <= res_msg;
       rec_reg[`MTO_RXR_TS]      <= q_ts_reg[q_rd_reg];
       rec_reg[`MTO_RXR_GEN]     <= q_gen_reg[q_rd_reg];
       rec_reg[`MTO_RXR_PSTEP]   <= q_pstep_reg[q_rd_reg];
