@@ -14,7 +14,7 @@ UNITS      := $(patsubst dv/unit/tb_%.sv,%,$(wildcard dv/unit/tb_*.sv))
 TOP_TESTS  := $(shell cat dv/tests/ci_tests.txt dv/tests/long_tests.txt 2>/dev/null | grep -v '^\#' | awk '{print $$1}')
 LONG_TESTS := $(shell cat dv/tests/long_tests.txt 2>/dev/null | grep -v '^\#' | awk '{print $$1}')
 
-.PHONY: all lint test elab unit top long clean regs synth mutants
+.PHONY: all lint test elab unit top long clean regs synth synth-flops mutants
 
 all: lint test elab
 
@@ -116,6 +116,16 @@ synth:
 	@echo "synth: OpenSTA, log in $(BUILD)/synth/sta.log"
 	@SYNTH_DIR=$(BUILD)/synth sta -no_splash -exit syn/sta.tcl 2>&1 | tee $(BUILD)/synth/sta.log; \
 	  test $${PIPESTATUS[0]} -eq 0
+
+# Flop bits per unit from a coarse Yosys run of the default build, outside CI
+synth-flops:
+	@test -n "$(FLOW_HOME)" || { echo "synth-flops: FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(BUILD)/synth
+	@echo "synth-flops: Yosys coarse synthesis, log in $(BUILD)/synth/flops.log"
+	@UNIT_FLOPS_OUT=$(BUILD)/synth/flops_stat.txt TMPDIR=/tmp TERM=xterm \
+	  yosys -q -l $(BUILD)/synth/flops.log -c syn/unit_flops.tcl > /dev/null
+	@python3 syn/unit_flops.py $(BUILD)/synth/flops_stat.txt \
+	  | tee $(BUILD)/synth/unit_flops.txt; test $${PIPESTATUS[0]} -eq 0
 
 # Generated register files
 regs:
