@@ -20,9 +20,13 @@ You synthesize the default build (``NUM_PORTS`` = 4, ``DDMTD_LOG2N`` = 14,
 ``FLOW_HOME`` must point to the ORFS ``flow`` directory. The target runs the
 ORFS synthesis step with ``syn/config.mk``, which reads the file lists of
 ``rtl/mto.f`` through ``read_slang`` and maps the design to ASAP7 cells with
-the slow-corner libraries. OpenSTA then reads the netlist at the slow and
-fast corners with ``syn/mto.sdc`` and runs ``syn/sta.tcl``, which prints the
-summary as it goes. The target fails when a report is missing or a figure
+the slow-corner libraries. The units (``mto_regs``, ``mto_tod``,
+``mto_servo``, ``mto_exch``, ``mto_ddmtd`` and each port's ``mto_rxts`` and
+``mto_txts``) are kept as hierarchy, so no logic is shared or removed across
+a unit boundary, as in the unit-by-unit layout. ``syn/unit_table.py`` then
+prints the cells, flops and area of every unit from the Yosys statistics.
+OpenSTA reads the netlist at the slow and fast corners with ``syn/mto.sdc``
+and runs ``syn/sta.tcl``, which prints the summary as it goes. The target fails when a report is missing or a figure
 cannot be read. It is not part of CI because the default build takes about
 half an hour, most of it in ABC. Run only one synthesis at a time on a shared
 machine.
@@ -44,6 +48,7 @@ File                                        Contents
 ``results/asap7/mto/base/1_synth.odb``      Database for floorplanning
 ``reports/asap7/mto/base/synth_stat.txt``   Cells and area by type
 ``orfs.log``, ``sta.log``                   Logs of the two steps
+``unit_table.txt``                          Cells, flops and area per unit
 ``sta_summary.txt``                         The figures printed by the run
 ``sta_setup_wc.rpt``                        10 worst setup paths of every
                                             path group at the slow corner
@@ -169,6 +174,69 @@ corner. The clock-to-Q of ``gray_rise`` and ``gray_fall`` plus the reset
 gate is 57 ps, below the 80 ps floor and 7 ps of hold time, on every bit
 into every port. This is left to hold repair after clock tree synthesis,
 when the ``clk`` insertion delay to these registers also counts.
+
+Memories
+~~~~~~~~
+
+Every single-clock array goes through ``mto_ram_1r1w``, which builds arrays
+up to 4,096 bits from flops and larger ones from ``fakeregfile_64x64``
+macros. Only the record FIFOs of builds with 64 entries reach a macro.
+
+The memory of ``mto_async_fifo`` is a flop array inside the FIFO and does
+not go through the wrapper. Its three instances in each ``mto_rxts`` are
+small:
+
+===============  =====  =======  =====
+FIFO             Width  Entries  Bits
+===============  =====  =======  =====
+``u_sfd_fifo``   17     4        68
+``u_res_fifo``   341    4        1,364
+``u_sts_fifo``   4      16       64
+===============  =====  =======  =====
+
+Every one is below the 4,096 bits at which the wrapper itself changes from
+flops to macros. A macro would also be a poor fit. Its 64 rows would hold 4
+entries, the 341-bit result would take six macros side by side, and its
+registered read would add a cycle in front of the first-word-fall-through
+output.
+
+Compares and carries in front of wide adds
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Three paths outside the servo put a wide compare or a first add in front of
+a wide add in one cycle. None of them is pipelined, because each has at least
+a quarter of the period to spare at the slow corner before placement:
+
+=====================  ======================================  ==========
+Path                   Logic in one cycle                      Slack (ps)
+=====================  ======================================  ==========
+Merge seconds carry    30-bit compare with 10^9, then the      1,316.5
+                       48-bit seconds increment
+                       (``mto_ddmtd_merge``, ``out_ts_reg``)
+TOD pulse half carry   32-bit fraction compare, then the       1,731.0
+                       30-bit ns add (``mto_tod_pulse``,
+                       ``half_ns_reg``)
+Tracker residue        Two chained 48-bit adds                 892.7
+                       (``mto_ddmtd_tracker``, ``res_reg``)
+Tracker phase update   Rate add, then the alpha add            903.2
+                       (``mto_ddmtd_tracker``, ``phase_reg``)
+=====================  ======================================  ==========
+
+These slacks come from a synthesis of each module on its own with the flow's
+ABC script and the slow-corner RVT libraries, timed by OpenSTA with ideal
+clocks and no wires. The ``mto_tod_pulse`` figure starts at the
+``tod_frac`` port, so the clock-to-Q and the tap select in ``mto_tod`` in
+front of it still come off it. The compare feeds only the carry into bit 0 of
+an increment, so the mapped logic runs the compare in parallel with the
+carry chain instead of in front of it. In the synthesis of the whole default
+build at commit ``dfea1a1`` the tracker residue was the worst ``clk`` path,
+at 634.3 ps.
+
+The tracker is the first candidate if the ``mto_ddmtd`` layout eats this
+margin. Its residue cannot simply take one more cycle, because the phase it
+subtracts moves by the rate in every cycle and the age compensation counts the
+multiply latency. No layout has been run yet to confirm these margins with
+wires.
 
 Size for place and route
 ~~~~~~~~~~~~~~~~~~~~~~~~
