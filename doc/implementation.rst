@@ -175,6 +175,46 @@ gate is 57 ps, below the 80 ps floor and 7 ps of hold time, on every bit
 into every port. This is left to hold repair after clock tree synthesis,
 when the ``clk`` insertion delay to these registers also counts.
 
+State per unit
+~~~~~~~~~~~~~~
+
+You count the flop bits of every unit of the default build with::
+
+   make synth-flops
+
+The target runs ``syn/unit_flops.tcl`` in Yosys, which keeps the units as
+hierarchy, maps the memories to flops and removes the flops that nothing
+reads, and ``syn/unit_flops.py`` prints the table. It stops before
+technology mapping, so it gives no cells or area, but it takes minutes
+instead of the half hour of ``make synth``. The table below gives the bits
+before and after the parse result fields that no consumer reads were
+dropped from ``mto_rxts``. The before figures come from the same script on
+the RTL of commit ``6d3c2a7``.
+
+==================  =========  ===========  ==========
+Unit                Instances  Before       After
+==================  =========  ===========  ==========
+``mto_rxts``        4          31,220       30,688
+``mto_txts``        4          22,084       22,088
+``mto_exch``        1          9,225        9,225
+``mto_ddmtd``       1          7,273        7,273
+``mto_tod``         1          7,211        7,211
+``mto_regs``        1          5,968        5,968
+``mto_servo``       1          3,727        3,727
+Top-level glue      1          8            8
+Total                          86,716       86,188
+==================  =========  ===========  ==========
+
+Each ``mto_rxts`` loses 133 bits. The 17 bits that are no longer carried
+leave each of the four result FIFO entries, the held result and the RX
+record, and the parser registers that fed only them go too. The read-hold
+fix of ``mto_sync_fifo`` adds one flop bit to every record FIFO, which is the
+change in ``mto_txts`` and is included in the ``mto_rxts`` figure.
+
+The cells, flops and area per unit of the mapped netlist come from
+``make synth`` in ``unit_table.txt``. No run of it has been completed on
+this release, so those figures are not given yet.
+
 Memories
 ~~~~~~~~
 
