@@ -14,7 +14,7 @@ UNITS      := $(patsubst dv/unit/tb_%.sv,%,$(wildcard dv/unit/tb_*.sv))
 TOP_TESTS  := $(shell cat dv/tests/ci_tests.txt dv/tests/long_tests.txt 2>/dev/null | grep -v '^\#' | awk '{print $$1}')
 LONG_TESTS := $(shell cat dv/tests/long_tests.txt 2>/dev/null | grep -v '^\#' | awk '{print $$1}')
 
-.PHONY: all lint test elab unit top long clean regs synth mutants
+.PHONY: all lint test elab unit top long clean regs synth mutants formal formal-ci cdc
 
 all: lint test elab
 
@@ -97,6 +97,20 @@ elab:
 	@mkdir -p $(BUILD)/elab
 	@TMPDIR=/tmp yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 	@bash syn/elab_check.sh $(BUILD)/elab/yosys.log
+
+# SymbiYosys proofs, with covers and planted faults, and the share CI runs
+FORMAL_CI := rec_fifo sync_word regs txts_edit
+FORMAL    := $(FORMAL_CI) tod async_fifo
+
+formal:
+	@bash dv/formal/run.sh $(BUILD) $(FORMAL)
+
+formal-ci:
+	@bash dv/formal/run.sh $(BUILD) $(FORMAL_CI)
+
+# Clock domain crossings of every shipped build
+cdc:
+	@bash syn/cdc.sh $(BUILD) $(LINT_PARAMS)
 
 # Mutation testing on copies under build/mutants
 mutants:

@@ -24,14 +24,17 @@ for tool in sby yosys yosys-smtbmc yices-smt2 bitwuzla; do
   command -v "$tool" > /dev/null || { echo "formal: $tool not found"; exit 1; }
 done
 
-# Run one sby task and print its status, wall and CPU seconds
+# Run one sby task and print its status, wall and CPU seconds. A task that
+# runs past FORMAL_TIMEOUT seconds is stopped and counts as failed.
+limit=${FORMAL_TIMEOUT:-1800}
 run_task() {
   local dir=$1 sby=$2 task=$3 log=$4 t0 t1 cpu status
   t0=$(date +%s.%N)
-  /usr/bin/time -f '%U %S' -o "$log.time" sby -f -d "$dir" "$sby" "$task" > "$log" 2>&1
+  /usr/bin/time -f '%U %S' -o "$log.time" timeout "$limit" sby -f -d "$dir" "$sby" "$task" > "$log" 2>&1
   t1=$(date +%s.%N)
   cpu=$(tail -1 "$log.time" | awk '{printf "%.1f", $1 + $2}')
   status=$(awk '{print $1}' "$dir/status" 2> /dev/null)
+  grep -q 'Command exited with non-zero status 124' "$log.time" && status=TIMEOUT
   echo "${status:-ERROR} $(awk -v a="$t0" -v b="$t1" 'BEGIN {printf "%.1f", b - a}') $cpu"
 }
 
@@ -68,7 +71,8 @@ for proof in "$@"; do
     fi
     read -r status wall cpu < <(cd "$copy/dv/formal" && run_task "$copy/run" "$proof.sby" prove "$copy/run.log")
     [ "$status" = FAIL ] && result=killed || { result="survived($status)"; rc=1; }
-    printf '%-24s %-8s %-8s %8s %8s\n' "$proof" "$name" "$result" "$wall" "$cpu" | tee -a "$summary"
+    caught=$(grep -o 'Assert failed in [^ ]*: [a-z_]*' "$copy/run.log" | head -1 | awk '{print $NF}')
+    printf '%-24s %-8s %-8s %8s %8s %s\n' "$proof" "$name" "$result" "$wall" "$cpu" "$caught" | tee -a "$summary"
   done < <(grep -v '^#' mutants.txt | grep -v '^\s*$')
 done
 

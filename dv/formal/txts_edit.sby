@@ -1,0 +1,30 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 15
+cover: mode cover
+cover: depth 40
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -f files.f --top fv_txts_edit
+prep -top fv_txts_edit
+
+[files]
+../../rtl/mto_defs.vh
+../../rtl/common/mto_crc_step.v
+../../rtl/common/mto_crc64.v
+../../rtl/mto_txts_edit.v
+fv_txts_edit.sv
+
+[file files.f]
++incdir+.
+mto_crc_step.v
+mto_crc64.v
+mto_txts_edit.v
+fv_txts_edit.sv
