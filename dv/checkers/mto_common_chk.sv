@@ -9,6 +9,7 @@ module mto_sync_word_chk #(
     input logic             s_rst,
     input logic             s_valid,
     input logic             s_ready,
+    input logic [WIDTH-1:0] s_data,
     input logic             req_reg,
     input logic             m_clk,
     input logic             m_rst,
@@ -29,6 +30,18 @@ module mto_sync_word_chk #(
 
   a_data_holds :
   assert property (@(posedge m_clk) disable iff (m_rst) !m_valid |-> $stable(m_data));
+
+  // A delivered word is the last word taken. A word cancelled by a source
+  // reset may still be delivered once, so the count of deliveries is left to
+  // the formal proof, which runs without resets in traffic.
+  logic [WIDTH-1:0] last_word;
+
+  always_ff @(posedge s_clk) begin
+    if (s_valid && s_ready) last_word <= s_data;
+  end
+
+  a_given_word :
+  assert property (@(posedge m_clk) disable iff (s_rst || m_rst) m_valid |-> m_data == last_word);
 
 endmodule
 
@@ -161,6 +174,8 @@ module mto_rec_fifo_chk #(
 ) (
     input logic             clk,
     input logic             rst,
+    input logic             s_valid,
+    input logic [WIDTH-1:0] s_data,
     input logic             pop,
     input logic [WIDTH-1:0] m_data,
     input logic [      6:0] level,
@@ -177,6 +192,44 @@ module mto_rec_fifo_chk #(
 
   a_read_only_filled :
   assert property (@(posedge clk) disable iff (rst) read_inc |-> pop && (level != '0));
+
+  // Records seen equal records read, dropped and held
+  int unsigned seen_cnt;
+  int unsigned read_cnt;
+  int unsigned drop_cnt;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      seen_cnt <= 0;
+      read_cnt <= 0;
+      drop_cnt <= 0;
+    end else begin
+      seen_cnt <= seen_cnt + 32'(seen_inc);
+      read_cnt <= read_cnt + 32'(read_inc);
+      drop_cnt <= drop_cnt + 32'(drop_inc);
+    end
+  end
+
+  a_conserve :
+  assert property (@(posedge clk) disable iff (rst) seen_cnt == read_cnt + drop_cnt + 32'(level));
+
+  // Records leave unchanged and in order
+  logic [WIDTH-1:0] held[$];
+  logic             head_ok;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      held.delete();
+    end else begin
+      if (read_inc && held.size() != 0) void'(held.pop_front());
+      if (s_valid && !drop_inc) held.push_back(s_data);
+    end
+  end
+
+  always_comb head_ok = (held.size() != 0) && (m_data == held[0]);
+
+  a_read_order :
+  assert property (@(posedge clk) disable iff (rst) read_inc |-> head_ok);
 
   // Level follows the pulses exactly
   a_level_tracks :
@@ -244,6 +297,7 @@ bind mto_sync_word mto_sync_word_chk #(
     .s_rst  (s_rst),
     .s_valid(s_valid),
     .s_ready(s_ready),
+    .s_data (s_data),
     .req_reg(req_reg),
     .m_clk  (m_clk),
     .m_rst  (m_rst),
@@ -296,6 +350,8 @@ bind mto_rec_fifo mto_rec_fifo_chk #(
 ) u_rec_fifo_chk (
     .clk     (clk),
     .rst     (rst),
+    .s_valid (s_valid),
+    .s_data  (s_data),
     .pop     (pop),
     .m_data  (m_data),
     .level   (level),

@@ -15,6 +15,9 @@ module mto_regs_chk #(
     input logic                   pslverr,
     input logic                   epoch,
     input logic                   pending,
+    input logic                   commit_go,
+    input logic                   commit_refused,
+    input logic [           31:0] generation,
     input logic                   commit_applied,
     input logic                   step_valid,
     input logic                   pstep_valid,
@@ -87,6 +90,32 @@ module mto_regs_chk #(
 
   a_active_at_epoch :
   assert property (@(posedge clk) disable iff (rst) $changed(active) |-> commit_applied);
+
+  // The active bank is always the shadow bank of the last applied commit
+  logic [ACT_W-1:0] commit_bank;
+  logic [ACT_W-1:0] applied_bank;
+  logic             reset_q;
+
+  always_ff @(posedge clk) begin
+    reset_q <= rst;
+    if (rst) begin
+      applied_bank <= shadow;
+    end else begin
+      if (commit_go && !commit_refused) commit_bank <= shadow;
+      if (epoch && pending) applied_bank <= commit_bank;
+    end
+  end
+
+  a_active_snapshot :
+  assert property (@(posedge clk) disable iff (rst) !reset_q |-> active == applied_bank);
+
+  a_shadow_frozen :
+  assert property (@(posedge clk) disable iff (rst) pending |-> shadow == commit_bank);
+
+  // A refused commit changes nothing
+  a_refused_unchanged :
+  assert property (@(posedge clk) disable iff (rst) commit_refused |=>
+      $stable(shadow) && $stable(active) && !pending && $stable(generation));
 
   a_step_with_commit :
   assert property (@(posedge clk) disable iff (rst) step_valid |-> $past(commit_applied));
@@ -188,6 +217,9 @@ bind mto_regs mto_regs_chk #(
     .pslverr        (s_apb_pslverr),
     .epoch          (epoch),
     .pending        (pending_reg),
+    .commit_go      (commit_go),
+    .commit_refused (commit_refused),
+    .generation     (gen_reg),
     .commit_applied (commit_applied),
     .step_valid     (step_valid),
     .pstep_valid    (pstep_valid),

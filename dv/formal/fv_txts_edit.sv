@@ -74,6 +74,11 @@ module fv_txts_edit (
     end
   end
 
+  logic [7:0] changed;
+  always_comb begin
+    for (int k = 0; k < 8; k++) changed[k] = (m_data[8*k+:8] != word[8*k+:8]);
+  end
+
   // Count cycles out of reset, up to the latency
   logic [4:0] run;
   always_ff @(posedge clk) begin
@@ -87,11 +92,8 @@ module fv_txts_edit (
       a_ctrl : assert (m_ctrl == word[71:64]);
 
       // Data octets pass unchanged unless edited or in the FCS
-      for (int k = 0; k < 8; k++) begin
-        if (!edit_line[EDIT_TO_OUT][k] && !fcs_lanes[k])
-          a_octet : assert (m_data[8*k+:8] == word[8*k+:8]);
-        if (edit_line[EDIT_TO_OUT][k]) a_edit_data : assert (!word[64+k]);
-      end
+      a_octet : assert ((changed & ~edit_line[EDIT_TO_OUT] & ~fcs_lanes) == 8'd0);
+      a_edit_data : assert ((edit_line[EDIT_TO_OUT] & word[71:64]) == 8'd0);
     end
   end
 
