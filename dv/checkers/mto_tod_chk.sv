@@ -1,5 +1,7 @@
 // TOD checker
 
+`include "mto_defs.vh"
+
 module mto_tod_chk #(
     parameter int DDMTD_LOG2N = 14
 ) (
@@ -22,7 +24,19 @@ module mto_tod_chk #(
     input logic [ 7:0] hist_gen,
     input logic [29:0] lead_ns,
     input logic        pps,
-    input logic        per_out
+    input logic        per_out,
+    input logic        align_valid,
+    input logic        trim_valid,
+    input logic [39:0] trim,
+    input logic [47:0] step_sec,
+    input logic [29:0] step_ns,
+    input logic [15:0] step_frac,
+    input logic [56:0] inc_reg,
+    input logic [55:0] share,
+    input logic [51:0] move_reg,
+    input logic [47:0] lead_sec,
+    input logic [29:0] lead_ns_d1,
+    input logic [47:0] lead_frac
 );
 
   localparam int LEAD = 12;
@@ -86,6 +100,80 @@ module mto_tod_chk #(
   a_step_keeps_pstep :
   assert property (step_valid && !pstep_valid |=> pstep_rem == $past(pstep_rem));
 
+  // Each cycle the leading TOD advances by the nominal period, the last trim,
+  // the slew share, any alignment move and any step, and by nothing else
+  localparam logic [56:0] T_NOM = {7'd0, 2'b10, `MTO_T_FRAC48};
+  localparam logic signed [33:0] NS_PER_SEC = 34'sd1000000000;
+
+  logic [ 39:0] trim_last;
+  logic [  3:0] align_line;
+  logic [ 56:0] exp1;
+  logic [ 56:0] exp2;
+  logic [ 56:0] exp_delta  [3:7];
+  logic [ 47:0] exp_sec    [3:7];
+  logic [ 29:0] exp_ns     [3:7];
+  logic [ 47:0] exp_frac   [3:7];
+  logic [ 47:0] frac_d1;
+  logic [ 47:0] frac_d2;
+  logic [125:0] lead_prev;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      trim_last  <= '0;
+      align_line <= '0;
+    end else begin
+      if (trim_valid) trim_last <= trim;
+      align_line <= {align_line[2:0], align_valid};
+    end
+    exp1 <= inc_reg + 57'($signed(share));
+    exp2 <= exp1 + (align_line[3] ? 57'($signed(move_reg)) : 57'd0);
+    exp_delta[3] <= exp2;
+    exp_sec[3] <= step_valid ? step_sec : '0;
+    exp_ns[3] <= step_valid ? step_ns : '0;
+    exp_frac[3] <= step_valid ? {step_frac, 32'd0} : '0;
+    for (int k = 4; k <= 7; k++) begin
+      exp_delta[k] <= exp_delta[k-1];
+      exp_sec[k] <= exp_sec[k-1];
+      exp_ns[k] <= exp_ns[k-1];
+      exp_frac[k] <= exp_frac[k-1];
+    end
+    frac_d1   <= lead_frac;
+    frac_d2   <= frac_d1;
+    lead_prev <= {lead_sec, lead_ns_d1, frac_d2};
+  end
+
+  logic        [ 49:0] frac_sum;
+  logic signed [ 33:0] ns_sum;
+  logic signed [ 33:0] ns_norm;
+  logic        [ 47:0] sec_carry;
+  logic        [125:0] lead_exp;
+
+  always_comb begin
+    frac_sum = 50'(lead_prev[47:0]) + 50'(exp_delta[7][47:0]) + 50'(exp_frac[7]);
+    ns_sum = 34'(lead_prev[77:48]) + 34'($signed(exp_delta[7][56:48])) + 34'(exp_ns[7]) +
+        34'(frac_sum[49:48]);
+    if (ns_sum >= 2 * NS_PER_SEC) begin
+      ns_norm   = ns_sum - 2 * NS_PER_SEC;
+      sec_carry = 48'd2;
+    end else if (ns_sum >= NS_PER_SEC) begin
+      ns_norm   = ns_sum - NS_PER_SEC;
+      sec_carry = 48'd1;
+    end else if (ns_sum < 0) begin
+      ns_norm   = ns_sum + NS_PER_SEC;
+      sec_carry = '1;
+    end else begin
+      ns_norm   = ns_sum;
+      sec_carry = '0;
+    end
+    lead_exp = {lead_prev[125:78] + exp_sec[7] + sec_carry, ns_norm[29:0], frac_sum[47:0]};
+  end
+
+  a_trim :
+  assert property (since_reset >= 2 |-> inc_reg == T_NOM + 57'($signed(trim_last)));
+
+  a_advance :
+  assert property (since_reset >= 9 |-> {lead_sec, lead_ns_d1, frac_d2} == lead_exp);
+
   // Outputs known
   a_known :
   assert property (!$isunknown({pps, per_out, tod_la, tod_la_gen}));
@@ -114,7 +202,19 @@ bind mto_tod mto_tod_chk #(
     .hist_gen    (hist_gen),
     .lead_ns     (ns_reg),
     .pps         (pps),
-    .per_out     (per_out)
+    .per_out     (per_out),
+    .align_valid (align_valid),
+    .trim_valid  (trim_valid),
+    .trim        (trim),
+    .step_sec    (step_sec),
+    .step_ns     (step_ns),
+    .step_frac   (step_frac),
+    .inc_reg     (inc_reg),
+    .share       (share),
+    .move_reg    (move_reg),
+    .lead_sec    (sec_reg),
+    .lead_ns_d1  (ns_d1_reg),
+    .lead_frac   (frac_reg)
 );
 
 module mto_tod_slew_chk #(
