@@ -43,6 +43,7 @@ for params in "$@"; do
       done
       sed "s/CLOCK/${d%%:*}/g; s/OTHERS/$others/; s/MEMS/$mems/" syn/cdc_sink.ys
     done
+    echo "log cdc: end"
     echo "select -assert-none @sampled @sampler_flop %d"
     for d in $domains; do echo "select -assert-none @bad_${d%%:*}"; done
   } > "$script"
@@ -50,7 +51,8 @@ for params in "$@"; do
   # Run Yosys and fold the bit lists into one line per register
   yosys -q -l "$out/$tag.log" "$script" > /dev/null 2>&1
   yrc=$?
-  awk '/^cdc: / {kind = $0; sub(/^cdc: /, "", kind); next}
+  awk '/^cdc: end/ {exit}
+       /^cdc: / {kind = $0; sub(/^cdc: /, "", kind); next}
        /^mto_top\// && kind != "" {name = $0; sub(/^mto_top\//, "", name); sub(/_[0-9]+$/, "", name);
          if (!seen[kind " " name]++) print kind " " name}' "$out/$tag.log" > "$out/$tag.txt"
   awk '{k = $1 " " $3; n[k]++} END {for (k in n) printf "cdc:   %-32s %d registers\n", k, n[k]}' \

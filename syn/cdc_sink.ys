@@ -1,10 +1,10 @@
 # Crossings into CLOCK
 # A FIFO memory is read without a clock by the other side, so only its
 # write ports count as ends of a crossing.
-select -set hit_cell OTHERS %co1:-[C,CLK,WR_CLK,RD_CLK] @own_CLOCK %i @fifo_mem %d
+select -set hit_cell OTHERS %co1:-[C,CLK,WR_CLK,RD_CLK,rclk,wclk] @own_CLOCK %i @fifo_mem %d
 select -set hit_fifo OTHERS %co1:+[WR_ADDR,WR_DATA,WR_EN] @own_CLOCK %i @fifo_mem %i
-select -set hit @hit_cell @hit_fifo %u %co1:+[Q,RD_DATA] w:* %i
-select -set hit_mem MEMS %co1:-[C,CLK,WR_CLK,RD_CLK] @own_CLOCK %i %co1:+[Q,RD_DATA] w:* %i
+select -set hit @hit_cell @hit_fifo %u %co1:+[Q,RD_DATA,rdata_out] w:* %i
+select -set hit_mem MEMS %co1:-[C,CLK,WR_CLK,RD_CLK,rclk,wclk] @own_CLOCK %i %co1:+[Q,RD_DATA,rdata_out] w:* %i
 
 # List each crossing by kind
 log cdc: CLOCK kind gray_pointer

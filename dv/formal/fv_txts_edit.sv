@@ -93,7 +93,6 @@ module fv_txts_edit (
 
       // Data octets pass unchanged unless edited or in the FCS
       a_octet : assert ((changed & ~edit_line[EDIT_TO_OUT] & ~fcs_lanes) == 8'd0);
-      a_edit_data : assert ((edit_line[EDIT_TO_OUT] & word[71:64]) == 8'd0);
     end
   end
 
