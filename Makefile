@@ -99,8 +99,8 @@ elab:
 	@bash syn/elab_check.sh $(BUILD)/elab/yosys.log
 
 # SymbiYosys proofs, with covers and planted faults, and the share CI runs
-FORMAL_CI := rec_fifo sync_word regs txts_edit
-FORMAL    := $(FORMAL_CI) tod async_fifo
+FORMAL_CI := rec_fifo sync_word regs
+FORMAL    := $(FORMAL_CI) async_fifo txts_edit tod tod_delay
 
 formal:
 	@bash dv/formal/run.sh $(BUILD) $(FORMAL)

@@ -1814,3 +1814,228 @@ tb_exchm    ``tb_exchm: 335 passed, 0       Every directed and random test
                                             value 11,000,000,000 as a
                                             64-bit constant.
 ==========  ==============================  ================================
+
+Formal proofs
+-------------
+
+SymbiYosys proves the invariants of the block on its units at small sizes.
+Each property group has a harness in ``dv/formal`` that instantiates one unit
+with its own parameters, drives every input from the solver and states the
+property with immediate assertions and explicit history registers, because
+Yosys takes no implication or sequence operator. The harness reads internal
+signals by hierarchical name and never changes the RTL. Every proof starts
+from reset and is run in mode ``prove``, so an undecided result or a time-out
+fails. You run every proof with ``make formal`` and the proofs that CI runs
+with ``make formal-ci``. Each harness also has cover statements that show the
+interesting states are reachable, and each proof has at least one planted
+fault in ``dv/formal/mutants.txt`` that is applied to a copy of the RTL under
+``build/formal/mutants`` and must make the proof fail. ``dv/formal/run.sh``
+runs the prove task, the cover task and the planted faults of each proof,
+stops a task after ``FORMAL_TIMEOUT`` seconds (1800 by default) and writes
+``build/formal/summary.txt``.
+
+Properties
+~~~~~~~~~~
+
+=================  ==========================  ==========================================
+Proof              Unit and size               Property
+=================  ==========================  ==========================================
+``rec_fifo``       ``mto_rec_fifo``, 4-bit     Records seen equal records read plus
+                   records, depth 8            dropped plus held. No pop from an empty
+                                               FIFO and no write to a full one. A record
+                                               picked at random leaves unchanged and in
+                                               its turn.
+``sync_word``      ``mto_sync_word``, 2 bits,  Every word taken is delivered once, in
+                   unrelated clocks            order and unchanged.
+``async_fifo``     ``mto_async_fifo``, 1 bit,  Every word leaves once, in order and
+                   depth 4, unrelated clocks   unchanged, the occupancy never exceeds the
+                                               depth, and each Gray pointer changes by at
+                                               most one bit per clock edge.
+``regs``           ``mto_regs``,               The active bank always equals the shadow
+                   ``NUM_PORTS`` = 1           bank of the last applied commit. It changes
+                                               only at an apply, and then to the shadow
+                                               bank of that commit in every field, which
+                                               stays frozen while the commit is pending.
+                                               A refused commit changes neither bank, the
+                                               pending flag nor the generation. The APB
+                                               slave completes every access phase and
+                                               raises PSLVERR only with PREADY.
+``tod``            ``mto_tod``,                Each cycle the leading TOD advances by the
+                   ``DDMTD_LOG2N`` = 10        nominal period, plus the last trim, plus a
+                                               slew share within the slew limit of the
+                                               last two cycles, plus an alignment move
+                                               only four cycles after its command, plus a
+                                               step only when commanded. Nanoseconds stay
+                                               below 10^9.
+``tod_delay``      ``mto_tod``,                The current TOD is the leading TOD delayed
+                   ``DDMTD_LOG2N`` = 10        by ``MTO_TX_LA`` cycles.
+``txts_edit``      ``mto_txts_edit``           Every control lane leaves exactly 13
+                                               cycles after it entered. A data octet
+                                               leaves unchanged unless the editor marked
+                                               it as edited or it is one of the four
+                                               octets in front of a terminate character.
+=================  ==========================  ==========================================
+
+The environment is constrained as follows, and nothing else is assumed:
+
+- every harness holds reset in its first cycle;
+- ``regs`` follows the APB protocol, with the request held from the setup
+  phase through the access phase;
+- ``tod`` takes step amounts below 10^9 ns and a ``SLEW_MAX`` of at least 1,
+  which are the values the range checks let through (with ``SLEW_MAX`` = 0 the
+  pending step still drains at its floor of one LSB and exceeds the limit);
+- ``sync_word`` and ``async_fifo`` hold both resets until each clock has had
+  three edges and then release them for good, so a reset in traffic is left
+  to the unit test (``make unit-fifo``), and a flop samples the value of its
+  input at the clock edge, so metastability is not modelled.
+
+``tod`` takes the alignment move from the unit's own scaled product, because
+an independent multiply made the solver run for hours, so the product itself
+is checked only by ``make unit-tod``. ``txts_edit`` takes the edited lanes from
+the editor, so the proof shows that nothing outside them changes but not that
+the right octets are edited, which ``make unit-txts`` and ``make pcap-check``
+check. A further assertion that only data octets are edited passed the base
+case to 15 cycles, but its induction step failed from a state with a frame
+open since before the trace, so it is left out and not proved.
+
+Depths and engines
+~~~~~~~~~~~~~~~~~~
+
+The proofs by k-induction use ``smtbmc`` with yices. Their depth is the
+number of cycles over which the harness and the unit's pipelines become
+functions of the inputs, so that an unreachable start state of the induction
+step is flushed out. ``rec_fifo`` needs 12 cycles for the FIFO state and the
+picked record, ``regs`` 3 cycles for the registered APB decode, ``tod`` 10
+cycles for the seven-stage increment pipeline and the two-cycle TOD
+accumulator, ``tod_delay`` 14 cycles for the 12-stage delay line, and
+``txts_edit`` 15 cycles for the 13-cycle delay line. The proofs across
+unrelated clocks use ``abc pdr`` with ``multiclock on``, which needs no depth
+because it finds its own inductive invariant. Covers are bounded model checks
+at the depth given in each ``.sby`` file.
+
+Results
+~~~~~~~
+
+The table gives the last run of each proof on this machine while it was
+shared with other jobs, so wall times are long against CPU times. The prove
+and cover figures are wall and CPU seconds. ``make formal-ci`` runs the proofs
+marked CI, each under three minutes of CPU, and ``make formal`` runs all of
+them.
+
+==============  =======  =====  ============  ==============  ===========  ========================  ===
+Proof           Engine   Depth  Prove         Prove (s)       Cover (s)    Planted fault, caught by  CI
+==============  =======  =====  ============  ==============  ===========  ========================  ===
+``rec_fifo``    yices    12     PASS          3.0 / 1.3       2.7 / 0.9    ``rec_drop_early``        yes
+                                                                           (``a_conserve``),
+                                                                           ``rec_bypass_late``
+                                                                           (``a_track_stage``)
+``sync_word``   abc pdr  none   PASS          14.7 / 6.9      56.8 / 29.3  ``word_twice``            yes
+                                                                           (``a_give_data``)
+``regs``        yices    3      PASS          278.8 / 154.2   10.7 / 4.8   ``regs_apply_at_commit``  yes
+                                                                           (``a_active_holds``),
+                                                                           ``regs_write_pending``
+                                                                           (``a_shadow_frozen``),
+                                                                           both in the induction
+``async_fifo``  abc pdr  none   PASS          553.8 / 365.7   40.5 / 25.9  ``fifo_binary_pointer``   no
+                                                                           (``a_wgray_step``)
+``txts_edit``   yices    15     PASS          430.7 / 232.7   44.2 / 27.4  ``edit_leak``             no
+                                                                           (``a_octet``), in the
+                                                                           induction
+``tod``         yices    10     TIMEOUT       1800.2 / 411.5  7.8 / 4.0    ``tod_lost_carry``,       no
+                                                                           not finished
+``tod_delay``   yices    14     not finished                               ``tod_short_delay``,      no
+                                                                           not run
+==============  =======  =====  ============  ==============  ===========  ========================  ===
+
+``tod`` did not finish within the 1800 s limit, so the advance of the TOD is
+not proved, and the run of ``tod_delay`` had not finished when this table was
+written. Its base case passed all 10 steps, so no trace of up to 10 cycles
+breaks it, and ``a_advance`` in ``mto_tod_chk`` checks it in every simulation
+(``make unit-tod``, 719,980 checks passed). A fault whose base case lies
+deeper than the proof depth makes the induction step fail without a trace
+(UNKNOWN), which also stops the proof.
+
+The SystemVerilog checkers bound in simulation hold the same properties as
+concurrent assertions, so every unit test and top-level test checks them too:
+``a_conserve`` and ``a_read_order`` in ``mto_rec_fifo_chk``, ``a_given_word``
+and ``a_valid_is_pulse`` in ``mto_sync_word_chk``, ``a_wgray_step``,
+``a_rgray_step``, ``a_no_push_full``, ``a_no_pop_empty`` and
+``a_occupancy`` in ``mto_async_fifo_chk``, ``a_active_snapshot``,
+``a_shadow_frozen``, ``a_refused_unchanged``, ``a_active_at_epoch``,
+``a_ready_follows_reset`` and ``a_error_in_access`` in ``mto_regs_chk``,
+``a_advance``, ``a_trim``, ``a_ns_range`` and ``a_current_delayed`` in
+``mto_tod_chk``, ``a_share_cap`` in ``mto_tod_slew_chk``, and
+``a_ctrl_latency`` and ``a_data_latency`` in ``mto_txts_edit_chk``. The word
+count of the word synchronizer and the word order of the asynchronous FIFO are
+not checked in simulation, because a reset in traffic may legally deliver or
+drop a word in flight.
+
+Clock domain crossings
+----------------------
+
+``make cdc`` checks every crossing between ``clk``, ``hclk`` and each
+``rx_clk`` in the flattened design of each build of ``make lint``. The check
+is written in the Yosys command language (``syn/cdc.ys``,
+``syn/cdc_source.ys`` and ``syn/cdc_sink.ys``), and ``syn/cdc.sh`` only builds
+the script for the clocks of the build, runs Yosys and summarizes the lists.
+Flops and bitwise logic are split into single bits and each wire connection
+gets its own buffer, so a cone follows single bits. The forward cone of every
+flop and reset input of one clock is followed through logic to the flops and
+memory write ports of every other clock. A crossing must end in the first
+stage (``sync_reg[0]``) of an ``mto_sync_bit`` or in the capture register of
+an ``mto_sync_word``, or be the data read from an ``mto_async_fifo`` memory. A
+reset input counts as a source of its own clock. The only cells that may take
+a clock as data are the DDMTD sampler flops.
+
+=================  ==========================================================
+Kind               End of the crossing
+=================  ==========================================================
+``gray_pointer``   First stage of a FIFO Gray pointer synchronizer
+``gray_copy``      First stage of a ``gray_rise`` or ``gray_fall`` synchronizer
+``gray_counter``   First stage of an RX cycle counter synchronizer
+``bit_sync``       First stage of any other ``mto_sync_bit``, such as a
+                   handshake level or ``link_up``
+``word_sync``      Capture register of an ``mto_sync_word``
+``fifo_data``      Flop of the read side fed by an ``mto_async_fifo`` memory
+``ddmtd_sampler``  Sampler flop with a clock on its D pin
+``other``          Any other end, which fails the check
+=================  ==========================================================
+
+Word-level arithmetic and comparisons stay whole, so a crossing into one bit
+of such a cell is listed for every bit it drives. The check cannot see
+whether the bounded delays that the SDC sets on the Gray and sampler paths
+hold, which is a timing question, nor whether a Gray-coded source changes one
+bit at a time, which the formal proofs and the checkers cover.
+
+Results
+~~~~~~~
+
+The counts are registers (a synchronizer first stage counts once per bit),
+summed over every ``rx_clk`` of the build, from the last ``make cdc``. No
+crossing of kind ``other`` was found and no clock is used as data outside the
+samplers, so the check passes on each build. The run took 23 min 44 s of wall time and 11 min 44 s of CPU time for the three builds on this
+machine while it was shared with other jobs.
+
+================================  =============  ==============  ==============
+Kind                              ``P1_N10_D8``  ``P4_N14_D16``  ``P8_N16_D64``
+================================  =============  ==============  ==============
+``gray_pointer`` into ``clk``     11             44              88       
+``gray_pointer`` into ``rx_clk``  11             44              88      
+``gray_copy`` into ``rx_clk``     12             48              96   
+``gray_counter`` into ``clk``     4              16              96   NT
+``bit_sync`` into ``clk``         8              29              57       
+``bit_sync`` into ``hclk``        2              5               9      
+``bit_sync`` into ``rx_clk``      6              24              48      
+``word_sync`` into ``clk``        1              4               8        
+``word_sync`` into ``hclk``       1              1               1      
+``fifo_data`` into ``clk``        10             40              80   
+``ddmtd_sampler``                 1              1               1    
+``other``                         0              0               0       
+================================  =============  ==============  ==============
+
+To show that the check can fail, a copy of the RTL under
+``build/cdc_plant`` had the empty flag of ``mto_async_fifo`` compare the read
+pointer with the write pointer itself (``wgray_reg``) instead of its
+synchronized copy. ``syn/cdc.sh`` on the one-port build of that copy failed
+and listed 15 registers of kind ``other`` in ``clk`` (the read pointers, the
+record and the status registers of ``mto_rxts`` fed by the empty flag).
