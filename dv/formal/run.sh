@@ -4,7 +4,8 @@
 # Usage: run.sh BUILD_DIR PROOF...
 # Each PROOF is a .sby file in this folder with a prove and a cover task.
 # Every mutant of mutants.txt whose proof is named is run on a copy of the
-# RTL and must fail. Any result other than the expected one fails the run.
+# RTL and must make the proof fail, with a counterexample (FAIL) or with an
+# induction step that does not hold (UNKNOWN). Any other result fails the run.
 set -uo pipefail
 export TMPDIR=/tmp
 export TERM=${TERM:-xterm}
@@ -70,7 +71,12 @@ for proof in "$@"; do
       continue
     fi
     read -r status wall cpu < <(cd "$copy/dv/formal" && run_task "$copy/run" "$proof.sby" prove "$copy/run.log")
-    [ "$status" = FAIL ] && result=killed || { result="survived($status)"; rc=1; }
+    # A failed induction without a base-case trace also stops the proof
+    case $status in
+      FAIL) result=killed ;;
+      UNKNOWN) result=killed-induction ;;
+      *) result="survived($status)"; rc=1 ;;
+    esac
     caught=$(grep -o 'Assert failed in [^ ]*: [a-z_]*' "$copy/run.log" | head -1 | awk '{print $NF}')
     printf '%-24s %-8s %-8s %8s %8s %s\n' "$proof" "$name" "$result" "$wall" "$cpu" "$caught" | tee -a "$summary"
   done < <(grep -v '^#' mutants.txt | grep -v '^\s*$')
