@@ -1948,8 +1948,10 @@ Proof           Engine   Depth  Prove         Prove (s)       Cover (s)    Plant
 ==============  =======  =====  ============  ==============  ===========  ========================  ===
 
 ``tod`` did not finish within the 1800 s limit, so the advance of the TOD is
-not proved, and the run of ``tod_delay`` had not finished when this table was
-written. Its base case passed all 10 steps, so no trace of up to 10 cycles
+not proved, and the run of ``tod_delay`` was stopped after its base case had
+passed 12 of its 14 steps. The planted fault ``tod_lost_carry`` passed the
+10-step base case of ``tod`` and was stopped in the induction, so this proof is
+not yet shown to be able to fail. Its base case passed all 10 steps, so no trace of up to 10 cycles
 breaks it, and ``a_advance`` in ``mto_tod_chk`` checks it in every simulation
 (``make unit-tod``, 719,980 checks passed). A fault whose base case lies
 deeper than the proof depth makes the induction step fail without a trace
