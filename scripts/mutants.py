@@ -280,8 +280,16 @@ def draw(args):
     notes = notes or [BANNER]
     taken = {(row["file"], row["old"]) for row in rows}
     live = [row for row in rows if row["result"] not in OUT_OF_TABLE]
-    need = {"control": args.control - sum(r["class"] == "control" for r in live),
-            "data": args.data - sum(r["class"] == "data" for r in live)}
+    if args.add is not None:
+        control = args.add // 2 if args.add_control is None else args.add_control
+        need = {"control": control, "data": args.add - control}
+    else:
+        need = {"control": args.control - sum(r["class"] == "control" for r in live),
+                "data": args.data - sum(r["class"] == "data" for r in live)}
+    quota = {}
+    for entry in args.quota:
+        name, _, count = entry.rpartition("=")
+        quota[name] = int(count)
 
     # List the mutable lines of the committed RTL
     files = subprocess.run(["git", "ls-files", "rtl/*.v", "rtl/common/*.v"], cwd=ROOT,
@@ -306,14 +314,34 @@ def draw(args):
     random_stream(args.seed, source)
     order = subprocess.run(["shuf", "--random-source=" + source], input="\n".join(pool) + "\n",
                            check=True, capture_output=True, text=True).stdout.split("\n")
+    order = list(filter(None, order))
+    missing = [name for name in quota if name not in sources]
+    if missing:
+        sys.exit("mutants: no mutable lines in %s" % " ".join(missing))
+
+    # Fill the file quotas first, then take the rest from every file
+    picks = []
+    for filling in (True, False):
+        for entry in order:
+            kind, name, number = entry.split()
+            old = sources[name][int(number) - 1]
+            if filling and quota.get(name, 0) <= 0:
+                continue
+            if need[kind] <= 0 or (name, old) in taken:
+                continue
+            if filling:
+                quota[name] -= 1
+            picks.append((kind, name, int(number)))
+            taken.add((name, old))
+            need[kind] -= 1
+    short = {name: count for name, count in quota.items() if count > 0}
+    if short or any(need.values()):
+        sys.exit("mutants: draw short of rows, quotas %s, classes %s" % (short, need))
+
     added = []
     next_id = max([int(row["id"][1:]) for row in rows] or [0]) + 1
-    for entry in filter(None, order):
-        kind, name, number = entry.split()
-        number = int(number)
+    for kind, name, number in picks:
         old = sources[name][number - 1]
-        if need[kind] <= 0 or (name, old) in taken:
-            continue
         code = strip_comment(old)
         span = next(c[3] for c in candidates(name, sources[name]) if c[0] == number)
         ops = CONTROL_OPS if kind == "control" else DATA_OPS
@@ -327,8 +355,6 @@ def draw(args):
                "plusargs": plusargs, "disposition": "", "result": ""}
         rows.append(row)
         added.append(row)
-        taken.add((name, old))
-        need[kind] -= 1
         next_id += 1
         log("%s %-7s %s:%d %s" % (row["id"], kind, name, number, operator))
     notes.append("# Draw with seed %s added %s" % (args.seed, " ".join(r["id"] for r in added)))
@@ -517,6 +543,10 @@ def main():
     draw_args.add_argument("--seed", default="1588")
     draw_args.add_argument("--control", type=int, default=15)
     draw_args.add_argument("--data", type=int, default=15)
+    draw_args.add_argument("--add", type=int, help="add this many rows, live or not")
+    draw_args.add_argument("--add-control", type=int, help="control rows among --add")
+    draw_args.add_argument("--quota", action="append", default=[], metavar="FILE=N",
+                           help="rows taken first from FILE, in shuffled order")
     run_args = sub.add_parser("run", help="run mutants against their tests")
     run_args.add_argument("ids", nargs="*")
     run_args.add_argument("--jobs", type=int, default=os.cpu_count() or 4)
