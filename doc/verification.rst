@@ -1462,9 +1462,9 @@ Mutation testing
 Mutation testing measures whether the unit testbenches notice real faults in
 the RTL. A mutant is a deliberate one-line fault. It is applied to a copy of
 the tree under ``build/mutants`` and never to ``rtl/``. The table
-``dv/mutants/mutants.csv`` holds 30 live mutants, 15 on control lines and 15
+``dv/mutants/mutants.csv`` holds 50 live mutants, 25 on control lines and 25
 on data lines. A row whose line has left the RTL is marked ``gone`` and stays
-in the table, and a later draw adds rows until 30 are live again. The table is committed before any mutant is run, and the runs
+in the table. The table is committed before any mutant is run, and the runs
 fill in only its ``result`` column.
 
 Drawing mutants
@@ -1507,6 +1507,22 @@ Operator    Change                                          Class
 A row leaves the table only when its copy does not build or its line is gone
 from the file. A later draw adds rows in the same shuffled order until each
 class has 15 rows again, and it never changes existing rows.
+
+A draw can also add a set number of rows whatever the live count, with
+``--add`` for the number of rows and ``--add-control`` for the control rows
+among them (half by default). Each ``--quota FILE=N`` makes the draw first
+take N lines of that file in the shuffled order, and it then fills the rest
+of both classes from every file in the same order. A file's quota rows count towards their class.
+The draw stops with an error when a quota or a class cannot be filled. The
+fourth draw was made with
+
+.. code-block:: console
+
+   $ python3 scripts/mutants.py draw --seed 1588d --add 20 --add-control 10 \
+       --quota rtl/mto_txts.v=4 --quota rtl/mto_txts_edit.v=4 \
+       --quota rtl/mto_rxts.v=4
+
+because the TX timestamping path had no rows and the RX path had one live row.
 
 ====================  ========================================================
 Column                Content
@@ -1590,10 +1606,38 @@ The lines of M16, M19 and M22 left ``mto_exch_gate.v`` when its two outlier
 gates became instances of ``mto_exch_outlier``, so a third draw (seed
 ``1588c``) added M35 to M37. M37 survived the short ``tb_ddmtd`` subset at
 first and is killed by its helper reset case, which checks that the phase
-returns only after a fresh ``fdet``. Of the 30 live rows, 25 are killed, 4
-proved equivalent and 1 waived. M12 and M18 survived once a generation change stopped restarting
+returns only after a fresh ``fdet``. Of the 30 rows live after that draw,
+25 are killed, 4 proved equivalent and 1 waived. M12 and M18 survived once a generation change stopped restarting
 the exchange, and are killed by the ``tb_exch`` case that cuts a completing
 Sync short with a restart at every stage of the offset pipeline.
+
+The fourth draw (seed ``1588d``) added M38 to M57. It took four rows each
+from ``mto_txts.v``, ``mto_txts_edit.v`` and ``mto_rxts.v``, which had one
+live row between them, and eight rows from the other units. Ten of the
+twenty rows are on control lines. The second table below gives the result
+of each row. A row without a result has not been run yet and is not counted
+in the totals.
+
+M27 stays waived. Its register is read only through the phase error, the
+rebase and the rebased setpoint, which only a PLL update or a commit in PLL
+uses, and PLL is entered only through the handover, which loads the
+register. An eqy proof must leave the whole loop datapath unmatched, because
+every product of the update sequence passes through the one shared
+multiplier and from there into every loop register. With the servo
+flattened and its reset state as init values, PDR did not finish the first
+of the 1,146 partitions in 10 CPU minutes.
+
+M40 changes only the reset value of the lane 4 flag of the outgoing CRC,
+which the CRC reads only together with the first-word flag. It is proved
+equivalent with SAT on the flattened editor, and the same configuration
+rejects a variant in which the first-word flag also resets high.
+
+M43 changes only the reset value of the open flag at stage EDIT. In the first
+cycle after reset that stage holds the Idle word of the reset and no commit
+is pending, so the flag closes at once without a CRC word or an edit. It has
+no proof yet, because the lane and FCS fields formed in that cycle reach
+registers that the CRC and FCS stages read only later, and all of these
+would have to stay unmatched.
 
 =====  ==============================  =======================================
 Row    Line                            Disposition
@@ -1616,6 +1660,32 @@ M29    ``mto_ram_1r1w.v`` 65           Equivalent, proved with SAT for the
 M37    ``mto_ddmtd_tracker.v`` 177     Killed by the ``tb_ddmtd`` helper
                                        reset case of the short subset
 =====  ==============================  =======================================
+
+=====  ==============================  =======  ====================================
+Row    Line                            Class    Result
+=====  ==============================  =======  ====================================
+M38    ``mto_txts.v`` 82               control  Not run
+M39    ``mto_rxts.v`` 643              control  Killed by the ``RX_MALFORMED`` count
+                                                of the dense traffic case
+M40    ``mto_txts_edit.v`` 308         data     Not run, proved equivalent with SAT
+M41    ``mto_txts.v`` 232              control  Not run
+M42    ``mto_txts_edit.v`` 211         data     Not run
+M43    ``mto_txts_edit.v`` 223         data     Not run, no proof yet
+M44    ``mto_txts_edit.v`` 218         data     Not run
+M45    ``mto_txts.v`` 97               data     Not run
+M46    ``mto_rxts.v`` 515              data     Not run
+M47    ``mto_rxts.v`` 561              control  Not run
+M48    ``mto_txts.v`` 84               control  Not run
+M49    ``mto_rxts.v`` 377              data     Not run
+M50    ``mto_servo.v`` 512             data     Not run
+M51    ``mto_servo_add.v`` 36          data     Not run
+M52    ``mto_regs_decode.v`` 295       control  Not run
+M53    ``mto_exch_diff.v`` 115         data     Not run
+M54    ``mto_ptp_parser.v`` 311        control  Not run
+M55    ``mto_ddmtd_fdet.v`` 136        control  Not run
+M56    ``mto_regs_decode.v`` 252       control  Not run
+M57    ``mto_regs.v`` 351              control  Not run
+=====  ==============================  =======  ====================================
 
 Reference model
 ---------------
