@@ -1664,10 +1664,11 @@ M37    ``mto_ddmtd_tracker.v`` 177     Killed by the ``tb_ddmtd`` helper
 =====  ==============================  =======  ====================================
 Row    Line                            Class    Result
 =====  ==============================  =======  ====================================
-M38    ``mto_txts.v`` 82               control  Not run
+M38    ``mto_txts.v`` 82               control  Killed by the ``a_slot_count``
+                                                assertion of the bound TX checker
 M39    ``mto_rxts.v`` 643              control  Killed by the ``RX_MALFORMED`` count
                                                 of the dense traffic case
-M40    ``mto_txts_edit.v`` 308         data     Not run, proved equivalent with SAT
+M40    ``mto_txts_edit.v`` 308         data     Survived, proved equivalent with SAT
 M41    ``mto_txts.v`` 232              control  Not run
 M42    ``mto_txts_edit.v`` 211         data     Not run
 M43    ``mto_txts_edit.v`` 223         data     Not run, no proof yet
@@ -1686,6 +1687,10 @@ M55    ``mto_ddmtd_fdet.v`` 136        control  Not run
 M56    ``mto_regs_decode.v`` 252       control  Not run
 M57    ``mto_regs.v`` 351              control  Not run
 =====  ==============================  =======  ====================================
+
+Of the 50 live rows, 27 are killed, 5 proved equivalent and 1 waived, and 17
+rows of the fourth draw (M41 to M57) have not been run. M27 was run again on
+the present servo and still survives.
 
 Reference model
 ---------------
