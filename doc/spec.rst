@@ -1424,11 +1424,13 @@ Gains, limits, thresholds,  The active bank of cycle E + 1, so a commit
 
 Every result of the update appears in cycle E + 64: the loop registers, the
 state and the ``sts_*`` outputs take their new values at edge E + 64, and
-``slew_valid``, ``align_valid``, ``trim_valid`` and ``exch_reseed`` are
-one-cycle pulses in cycle E + 64. The latency is the same whatever the state
-and the enables. ``trim_valid`` is issued at every epoch with the trim
-register, ``slew_valid`` only when the time loop runs and ``align_valid`` only
-when the alignment runs.
+``m_slew_valid``, ``m_align_valid``, ``m_trim_valid`` and ``exch_reseed``
+are one-cycle pulses in cycle E + 64. The latency is the same whatever the
+state and the enables. ``m_trim_valid`` is issued at every epoch with the trim
+register on ``m_trim``, ``m_slew_valid`` (with ``m_slew_add``) only when the
+time loop runs and ``m_align_valid`` (with ``m_align_move``) only when the
+alignment runs. These drive the ``slew_valid``, ``align_valid`` and
+``trim_valid`` commands of the TOD.
 
 A ``REF_PORT`` change is a ``cfg_ref_port`` in cycle E + 1 that differs from
 the one in cycle E.
@@ -1560,8 +1562,8 @@ from its average at once::
    I_t     = trim
 
 ``I_f`` and ``sp`` keep their values, and neither the time loop nor the
-alignment runs, so ``slew_valid`` and ``align_valid`` stay low while
-``trim_valid`` still carries the frozen trim.
+alignment runs, so ``m_slew_valid`` and ``m_align_valid`` stay low while
+``m_trim_valid`` still carries the frozen trim.
 
 The exit leads to FLL, as from FREE, with the FFW, ``I_f`` and ``I_t``
 unchanged. The FLL then hands over to PLL under the usual rule, which sets
@@ -1612,7 +1614,7 @@ Alignment uses the ``sp`` from before the update, so e is formed first::
    f  = a x 2^(16-N)                                   (2^-48)
    sp = (sp + a) mod 2^32
 
-``align_move`` is a (32 bits signed), and the TOD moves by -a x T.
+``m_align_move`` is a (32 bits signed), and the TOD moves by -a x T.
 
 The feed-forward f is the FFW that advances the core clock by a in one
 epoch (a x 2^-32 cycles in 2^N cycles), so the clock follows the setpoint

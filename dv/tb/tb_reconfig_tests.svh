@@ -1808,7 +1808,7 @@
     rc_active = rc_base_gains();
     rc_lim.slew_max = 64'h0010_0000;
     rc_lim.trim_max = 64'h002A_0000;
-    rc_lim.align_max = 64'h0080_0000;
+    rc_lim.align_max = 64'(align_max_reg(DDMTD_LOG2N));
     rc_lim.ffw_dmax = 64'h8000_0000;
     rc_lim_prev = rc_lim;
     rc_model_cfg = '{default: 0};

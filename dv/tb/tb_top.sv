@@ -328,6 +328,14 @@ module tb_top #(
     end
   endfunction
 
+  // ALIGN_MAX as the user guide allows it: half of UNLOCK_PH_THR, and a
+  // feed-forward step ALIGN_MAX x 2^(16-N) within FFW_DMAX
+  function automatic bit [31:0] align_max_reg(int n);
+    longint by_unlock = 64'h0800_0000 / 2;
+    longint by_dmax = 64'h8000_0000 >> (16 - n);
+    return 32'(by_unlock < by_dmax ? by_unlock : by_dmax);
+  endfunction
+
   // Gain register from mantissa and signed shift
   function automatic bit [31:0] gain_reg(int mant, int shift);
     return 32'(mto_model_pkg::mk_gain(mant, shift));
@@ -687,7 +695,7 @@ module tb_top #(
     wr(A_FFW_MAX, 32'h0D1B_7176);
     wr(A_FFW_DMAX, 32'h8000_0000);
     wr(A_SLEW_MAX, 32'h0010_0000);
-    wr(A_ALIGN_MAX, 32'h0080_0000);
+    wr(A_ALIGN_MAX, align_max_reg(n));
     wr(A_TRIM_MAX, 32'h002A_0000);
     wr(A_LOCK_PH_THR, 32'h0100_0000);
     wr(A_UNLOCK_PH_THR, 32'h0800_0000);
