@@ -1574,7 +1574,7 @@ module tb_servo;
   initial begin
     model = new(N);
     ffw_port = new();
-    flt = new();
+    flt = new(N);
     base_config();
     port_defaults();
     plant_d48   = 0;
