@@ -198,6 +198,13 @@
     return rc_e0 + index * RC_EPOCH;
   endfunction
 
+  // Alignment feed-forward of an update from the residue it read, in 2^-48
+  function automatic longint rc_align_ffw(longint r);
+    mto_model_pkg::wide_t a;
+    a = mto_model_pkg::clamp(mto_model_pkg::gain(23'(gain_reg(1, 3)), r), rc_lim.align_max);
+    return longint'(a) <<< (16 - DDMTD_LOG2N);
+  endfunction
+
   // Follow the frequency loop with the servo model
   function automatic void rc_model_judge(longint k);
     rc_epoch_t e, p;
@@ -227,7 +234,8 @@
       rc_model = new(DDMTD_LOG2N);
       rc_model.state = mto_model_pkg::ST_PLL;
       rc_model.ffw = 40'(e.ffw);
-      rc_model.i_f = 64'(e.ffw - longint'(mto_model_pkg::gain(c.freq_kp, e.phase_err)));
+      rc_model.i_f = 64'(e.ffw - longint'(mto_model_pkg::gain(c.freq_kp, e.phase_err)) -
+                         rc_align_ffw(e.residue));
       rc_model.e_p = 32'(e.phase_err);
       rc_model.kp_p = c.freq_kp;
       rc_model_on = 1;
@@ -258,7 +266,7 @@
     in.ref_old = 0;
     in.ref_new = 0;
     in.handover = 0;
-    in.res = 0;
+    in.res = 32'(e.residue);
     in.ofs_new = 0;
     in.ofs = 0;
     o = rc_model.step(in, c);
@@ -666,7 +674,8 @@
       if (locked && prev_locked) begin
         pred = p.ffw + longint'(mto_model_pkg::gain(23'(rc_active.freq_kp), e.phase_err)) -
             longint'(mto_model_pkg::gain(23'(rc_active.freq_kp), p.phase_err)) +
-            longint'(mto_model_pkg::gain(23'(rc_active.freq_ki), e.phase_err));
+            longint'(mto_model_pkg::gain(23'(rc_active.freq_ki), e.phase_err)) +
+            rc_align_ffw(e.residue) - rc_align_ffw(p.residue);
         if (!rc_model_on && rc_abs(pred - p.ffw) < rc_lim.ffw_dmax) begin
           if (pred == e.ffw) begin
             rc_ffw_model_ok++;
@@ -1813,6 +1822,9 @@
     rc_lim_prev = rc_lim;
     rc_model_cfg = '{default: 0};
     rc_model_cfg.servo_en = 1;
+    rc_model_cfg.align_en = 1;
+    rc_model_cfg.align_gain = 23'(gain_reg(1, 3));
+    rc_model_cfg.align_max = 32'(rc_lim.align_max);
     rc_model_cfg.ffw_max = 32'h0D1B_7176;
     rc_model_cfg.ffw_dmax = 32'(rc_lim.ffw_dmax);
     rc_model_next = rc_model_cfg;
