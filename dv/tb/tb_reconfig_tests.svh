@@ -1697,6 +1697,7 @@
 
   // Tight FFW_DMAX while the alignment ramps the frequency after an ASYM change
   localparam longint RC_LIMIT_DMAX = 64'h0300_0000;
+  localparam longint RC_LIMIT_ALIGN_MAX = 64'h0080_0000;
   localparam longint RC_LIMIT_ASYM = 64'h4000;
   localparam int RC_LIMIT_WINDOW = 30;
   localparam int RC_LIMIT_MIN_HITS = 5;
@@ -1718,14 +1719,19 @@
     check(rc_model_on, "servo model seeded from an epoch without a limit");
     if (!rc_model_on) return;
 
-    // Commit the tight limit alone
-    note($sformatf("FFW_DMAX to 0x%08x (%.4f ppm per epoch)", RC_LIMIT_DMAX,
-                   real'(RC_LIMIT_DMAX) * 2.0 ** (-48) * 1.0e6));
+    // Commit the tight limit with a smaller ALIGN_MAX. The feed-forward of a 5 ps move is
+    // 2^29 LSB, well above this FFW_DMAX, so the limit binds on the alignment ramp, while the
+    // lag stays below UNLOCK_PH_THR.
+    note($sformatf("FFW_DMAX to 0x%08x (%.4f ppm per epoch), ALIGN_MAX to 0x%08x", RC_LIMIT_DMAX,
+                   real'(RC_LIMIT_DMAX) * 2.0 ** (-48) * 1.0e6, RC_LIMIT_ALIGN_MAX));
     l = rc_lim;
     l.ffw_dmax = RC_LIMIT_DMAX;
+    l.align_max = RC_LIMIT_ALIGN_MAX;
     rc_set_limits(l);
     rc_model_next.ffw_dmax = 32'(RC_LIMIT_DMAX);
+    rc_model_next.align_max = 32'(RC_LIMIT_ALIGN_MAX);
     rq_wr(A_FFW_DMAX, 32'(RC_LIMIT_DMAX));
+    rq_wr(A_ALIGN_MAX, 32'(RC_LIMIT_ALIGN_MAX));
     rc_commit(0, rc_active, applied);
     n_quiet = rc_model_hits.size();
     rc_epochs(10);
