@@ -287,6 +287,7 @@ module tb_top #(
   real res_start_ps = 0.0;
   real res_last_ps = 0.0;
   real res_over_ps = 0.0;
+  real res_noted_ps = 0.0;
   longint res_over_fs = 0;
   bit res_started = 0;
   bit [9:0] res_div = '0;
@@ -303,8 +304,15 @@ module tb_top #(
         res_started  = 1;
         res_start_ps = r;
       end else if ((res_start_ps >= 0.0 ? -r : r) > res_over_ps) begin
+        // Note each new largest excursion 2 ps beyond the last one noted, so that a run
+        // stopped early still shows it
         res_over_ps = res_start_ps >= 0.0 ? -r : r;
         res_over_fs = $time;
+        if (res_over_ps >= res_noted_ps + 2.0) begin
+          res_noted_ps = res_over_ps;
+          note($sformatf("residue %.1f ps past zero, from %.1f ps at the start", res_over_ps,
+                         res_start_ps));
+        end
       end
       res_last_ps = r;
     end
