@@ -46,6 +46,7 @@
     bit pstep_ok;
     longint pstep;
     longint residue;
+    longint align_ffw;
     bit [31:0] xcnt_pre;
     bit [31:0] xcnt_post;
     longint ofs_pre;
@@ -201,7 +202,8 @@
   // Alignment feed-forward of an update from the residue it read, in 2^-48
   function automatic longint rc_align_ffw(longint r);
     mto_model_pkg::wide_t a;
-    a = mto_model_pkg::clamp(mto_model_pkg::gain(23'(gain_reg(1, 3)), r), rc_lim.align_max);
+    a = mto_model_pkg::clamp(mto_model_pkg::gain(rc_model_cfg.align_gain, r),
+                             mto_model_pkg::wide_t'(rc_model_cfg.align_max));
     return longint'(a) <<< (16 - DDMTD_LOG2N);
   endfunction
 
@@ -235,7 +237,7 @@
       rc_model.state = mto_model_pkg::ST_PLL;
       rc_model.ffw = 40'(e.ffw);
       rc_model.i_f = 64'(e.ffw - longint'(mto_model_pkg::gain(c.freq_kp, e.phase_err)) -
-                         rc_align_ffw(e.residue));
+                         e.align_ffw);
       rc_model.e_p = 32'(e.phase_err);
       rc_model.kp_p = c.freq_kp;
       rc_model_on = 1;
@@ -657,6 +659,10 @@
       end
     end
 
+    // Keep the feed-forward of this update under the alignment limits in force
+    e.align_ffw = rc_align_ffw(e.residue);
+    rc_ep[k] = e;
+
     // Note the offsets that arrived since the last read
     if (rc_ep.exists(k - 1) && rc_ep[k-1].post_ok) begin
       p = rc_ep[k-1];
@@ -675,7 +681,7 @@
         pred = p.ffw + longint'(mto_model_pkg::gain(23'(rc_active.freq_kp), e.phase_err)) -
             longint'(mto_model_pkg::gain(23'(rc_active.freq_kp), p.phase_err)) +
             longint'(mto_model_pkg::gain(23'(rc_active.freq_ki), e.phase_err)) +
-            rc_align_ffw(e.residue) - rc_align_ffw(p.residue);
+            e.align_ffw - p.align_ffw;
         if (!rc_model_on && rc_abs(pred - p.ffw) < rc_lim.ffw_dmax) begin
           if (pred == e.ffw) begin
             rc_ffw_model_ok++;
