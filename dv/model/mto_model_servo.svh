@@ -159,15 +159,11 @@ class servo_model;
     algn_cnt = 0;
   endfunction
 
-  // FFW range A_f
-  function wide_t ffw_range(servo_cfg_t cfg);
-    return wide_t'((cfg.ffw_max > 32'h7FFF_FFFF) ? 32'h7FFF_FFFF : cfg.ffw_max) <<< 8;
-  endfunction
-
   // Range and rate limit of the FFW
   function logic signed [39:0] limit_ffw(wide_t ffw_raw, servo_cfg_t cfg);
-    wide_t lim, step;
-    lim = clamp(ffw_raw, ffw_range(cfg));
+    wide_t a_f, lim, step;
+    a_f = wide_t'((cfg.ffw_max > 32'h7FFF_FFFF) ? 32'h7FFF_FFFF : cfg.ffw_max) <<< 8;
+    lim = clamp(ffw_raw, a_f);
     step = clamp(lim - wide_t'(ffw), wide_t'(cfg.ffw_dmax));
     hit_ffw_max = (lim != ffw_raw);
     hit_ffw_dmax = (step != lim - wide_t'(ffw));
@@ -186,7 +182,7 @@ class servo_model;
   // One epoch update
   function servo_out_t step(servo_in_t in, servo_cfg_t cfg);
     servo_out_t o;
-    wide_t e, d_f, p_f, k_f, i_try, ffw_raw, a, f, ffw_b, k_t, t_try, a_t, abs_e, abs_o, abs_r;
+    wide_t e, d_f, p_f, k_f, i_try, ffw_raw, a, f, a_f, ffw_b, k_t, t_try, a_t, abs_e, abs_o, abs_r;
     logic signed [31:0] e32;
     logic signed [39:0] ffw_new;
     bit pll_update;
@@ -370,8 +366,10 @@ class servo_model;
         algn_cnt = 0;
       end
 
-      // Holdover averages, without the feed-forward
-      ffw_b = clamp(wide_t'(ffw) - f, ffw_range(cfg));
+      // Holdover averages, without the feed-forward. A_f is formed here rather than in a class
+      // function, because Verilator 5.052 returned a wrong wide_t from such a function.
+      a_f = wide_t'((cfg.ffw_max > 32'h7FFF_FFFF) ? 32'h7FFF_FFFF : cfg.ffw_max) <<< 8;
+      ffw_b = clamp(wide_t'(ffw) - f, a_f);
       if (locked) begin
         ffw_avg  = 40'(wide_t'(ffw_avg) + rsh(ffw_b - wide_t'(ffw_avg), 4));
         trim_avg = 40'(wide_t'(trim_avg) + rsh(wide_t'(trim) - wide_t'(trim_avg), 4));

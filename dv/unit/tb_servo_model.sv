@@ -132,6 +132,13 @@ module tb_servo_model;
     check(m.locked, "locked on the first update inside");
     expect_pll("locked average", m, o, 7672, 1016, SP + 100, 100, 6400, 173);
 
+    // Keep a 20 ppm FFW in the average, 5629499534 - 6400
+    c = base_cfg();
+    m = make_pll(10, 64'd5629499000, 64'd5629499534 - 256 - 16 - 6400, c);
+    o = m.step(make_in(SP - 4096, 1024), c);
+    expect_pll("20 ppm", m, o, 64'd5629499534, 64'd5629499534 - 256 - 6400, SP + 100, 100, 6400,
+               64'd5629499534 - 6400);
+
     // Saturate p_f + f before adding i_try
     c = base_cfg();
     c.freq_kp = mk_gain(65535, -32);
@@ -212,6 +219,17 @@ module tb_servo_model;
     o = m.step(in, c);
     check(m.did_fll && o.ffw == 5000 + 32'h0100_0000 && m.align_ffw == 0 && !o.align_valid,
           $sformatf("FLL update: ffw %0d f %0d", o.ffw, m.align_ffw));
+
+    // Frequency-locked update past 2^32, from 4222124544 by 5497558 x 128
+    m = new(10);
+    m.state = ST_FLL;
+    m.ffw = 40'd4222124544;
+    c.fll_gain = mk_gain(1, -7);
+    in.port[0].fdet = 5497558;
+    o = m.step(in, c);
+    check(m.did_fll && o.ffw == 40'd4925811968, $sformatf(
+          "FLL update past 2^32: ffw %0d, expected 4925811968", o.ffw));
+    c = base_cfg();
 
     // Hold without ph_ok, without f
     m = make_pll(10, 7672, 1016, c);
