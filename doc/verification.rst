@@ -1789,6 +1789,21 @@ must lie within (k + 1)/2 LSB (2^-48) of the floating-point value. The test
 also fails if the range or rate limit was reached, because the floating-point
 loop has none.
 
+A third test locks afresh and applies the phase step while the alignment
+ramps the setpoint from a residue of 2^24 (10 ps) at ``ALIGN_MAX`` 0x00100000.
+The floating-point loop moves its setpoint by the same a and adds the same
+feed-forward a x 2^(16-N) to its FFW, so the same bound applies. At least
+eight of its updates must carry an alignment move.
+
+``tb_servo_model`` checks the servo model alone, with no design, against
+values worked by hand from the update formulas: the feed-forward at N = 10
+and N = 16 and with a negative residue, the FFW range and rate limits and
+the held integrator with the feed-forward in the sum, the average without
+the feed-forward, the nested ``sat64``, the return of the FFW through
+``FFW_DMAX`` when the alignment stops, a ``FREQ_KP`` commit, a switchover,
+and the updates that carry no feed-forward. Run it with ``make
+unit-servo_model``.
+
 Results
 ~~~~~~~
 
