@@ -9,6 +9,7 @@ VFLAGS     := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
               --x-assign unique --x-initial unique -j 2 \
               -CFLAGS -O1 +incdir+rtl +incdir+dv
 RUNFLAGS   := +verilator+rand+reset+2 +verilator+seed+1
+TIMED      := bash scripts/timed.sh
 
 UNITS      := $(patsubst dv/unit/tb_%.sv,%,$(wildcard dv/unit/tb_*.sv))
 TOP_TESTS  := $(shell cat dv/tests/ci_tests.txt dv/tests/long_tests.txt 2>/dev/null | grep -v '^\#' | awk '{print $$1}')
@@ -46,12 +47,13 @@ unit: $(addprefix unit-,$(UNITS))
 $(addprefix unit-,$(UNITS)): unit-%:
 	@mkdir -p $(BUILD)/unit_$*
 	@echo "unit-$*: build"
-	@$(VERILATOR) $(VFLAGS) --top-module tb_$* -Mdir $(BUILD)/unit_$* \
+	@$(TIMED) "unit-$*: built in" --log $(BUILD)/unit_$*/build.log \
+	  $(VERILATOR) $(VFLAGS) --top-module tb_$* -Mdir $(BUILD)/unit_$* \
 	  -f $(RTL_F) -f $(DV_F) $$(test -f dv/unit/tb_$*.f && echo -f dv/unit/tb_$*.f) \
-	  dv/unit/tb_$*.sv -o sim > $(BUILD)/unit_$*/build.log 2>&1 \
+	  dv/unit/tb_$*.sv -o sim \
 	  || { tail -30 $(BUILD)/unit_$*/build.log; exit 1; }
 	@echo "unit-$*: run"
-	@$(BUILD)/unit_$*/sim $(RUNFLAGS) | tee $(BUILD)/unit_$*/run.log; \
+	@$(TIMED) "unit-$*: ran in" $(BUILD)/unit_$*/sim $(RUNFLAGS) | tee $(BUILD)/unit_$*/run.log; \
 	  test $${PIPESTATUS[0]} -eq 0 && grep -q ' 0 failed' $(BUILD)/unit_$*/run.log
 
 # Edited one-step Syncs of tb_txts decoded by tshark, which must be installed
@@ -61,8 +63,8 @@ pcap-check:
 	  || $(MAKE) --no-print-directory unit-txts
 	@mkdir -p $(BUILD)/pcap
 	@echo "pcap-check: capture"
-	@$(BUILD)/unit_txts/sim $(RUNFLAGS) +pcap=$(BUILD)/pcap/one_step.pcap > $(BUILD)/pcap/run.log 2>&1; \
-	  rc=$$?; grep 'tb_txts:' $(BUILD)/pcap/run.log; test $$rc -eq 0 && grep -q ' 0 failed' $(BUILD)/pcap/run.log
+	@$(TIMED) "pcap-check: captured in" $(BUILD)/unit_txts/sim $(RUNFLAGS) +pcap=$(BUILD)/pcap/one_step.pcap > $(BUILD)/pcap/run.log 2>&1; \
+	  rc=$$?; grep -E 'tb_txts:|captured in' $(BUILD)/pcap/run.log; test $$rc -eq 0 && grep -q ' 0 failed' $(BUILD)/pcap/run.log
 	@python3 dv/pcap_check.py $(BUILD)/pcap/one_step.pcap $(BUILD)/pcap/one_step.exp --out $(BUILD)/pcap
 
 # Top-level closed-loop tests, one line each in dv/tests/ci_tests.txt: name params plusargs
@@ -71,9 +73,10 @@ TOP_BUILDS := $(shell cat dv/tests/ci_tests.txt 2>/dev/null | grep -v '^\#' | aw
 $(BUILD)/top_%/sim: $(shell cat $(RTL_F) rtl/*/*.f rtl/*.f 2>/dev/null | grep '\.v$$') $(wildcard rtl/*.vh) $(wildcard dv/tb/*.sv dv/tb/*.svh dv/model/*.sv dv/model/*.svh dv/checkers/*.sv)
 	@mkdir -p $(BUILD)/top_$*
 	@echo "top build $*"
-	@$(VERILATOR) $(VFLAGS) --output-groups 32 --top-module tb_top -Mdir $(BUILD)/top_$* \
+	@$(TIMED) "top build $*: built in" --log $(BUILD)/top_$*.log \
+	  $(VERILATOR) $(VFLAGS) --output-groups 32 --top-module tb_top -Mdir $(BUILD)/top_$* \
 	  $$(echo $* | tr '_' '\n' | sed -n 's/^P\([0-9]*\)$$/-GNUM_PORTS=\1/p;s/^N\([0-9]*\)$$/-GDDMTD_LOG2N=\1/p;s/^D\([0-9]*\)$$/-GTS_FIFO_DEPTH=\1/p') \
-	  -f $(RTL_F) -f $(DV_F) -f dv/tb/tb.f -o sim > $(BUILD)/top_$*.log 2>&1 \
+	  -f $(RTL_F) -f $(DV_F) -f dv/tb/tb.f -o sim \
 	  || { tail -30 $(BUILD)/top_$*.log; exit 1; }
 
 $(addprefix top-,$(TOP_TESTS)): top-%:
@@ -81,7 +84,7 @@ $(addprefix top-,$(TOP_TESTS)): top-%:
 	  args=$$(echo $$line | cut -d' ' -f3-); \
 	  $(MAKE) -s $(BUILD)/top_$$cfg/sim && \
 	  echo "top-$*: run $$args" && \
-	  $(BUILD)/top_$$cfg/sim $(RUNFLAGS) +TEST=$* $$args | tee $(BUILD)/top-$*.log; \
+	  $(TIMED) "top-$*: ran in" $(BUILD)/top_$$cfg/sim $(RUNFLAGS) +TEST=$* $$args | tee $(BUILD)/top-$*.log; \
 	  test $${PIPESTATUS[0]} -eq 0 && grep -q ' 0 failed' $(BUILD)/top-$*.log
 
 top: $(addprefix top-,$(TOP_TESTS))

@@ -18,11 +18,17 @@ echo "test: ${#targets[@]} targets, $jobs at a time"
 
 # Build the shared top-level models first so parallel runs do not race
 grep -v '^#' dv/tests/ci_tests.txt 2>/dev/null | awk '{print $2}' | sort -u | xargs -P "$jobs" -I{} bash -c \
-  'echo "test: building top config {}"; make -s build/top_{}/sim > build/top_{}.make.log 2>&1 || echo "test: build of {} failed"'
+  'echo "test: building top config {}"
+   if make -s build/top_{}/sim > build/top_{}.make.log 2>&1; then grep "built in" build/top_{}.make.log
+   else echo "test: build of {} failed"; fi'
 
-# Run each target, keeping its log
+# Run each target, keeping its log, and report it as it ends
+: > build/test_results.txt
 printf '%s\n' "${targets[@]}" | xargs -P "$jobs" -I{} bash -c \
-  'if make -s {} > build/{}.out 2>&1; then echo "PASS {}"; else echo "FAIL {}"; fi' > build/test_results.txt
+  'if bash scripts/timed.sh "test: {} ended in" --log build/{}.out make -s {} > build/{}.time; then
+     verdict=PASS; word=passed; else verdict=FAIL; word=failed; fi
+   echo "$verdict {}" >> build/test_results.txt
+   echo "$(cat build/{}.time), $word"'
 
 pass=0; fail=0; kfail=0
 while read -r verdict target; do

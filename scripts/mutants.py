@@ -338,23 +338,33 @@ def draw(args):
 
 # Run
 def sh(command, cwd, timeout=None):
-    """Run a shell command in its own process group, returning (rc, seconds, output).
+    """Run a shell command in its own process group, returning (rc, seconds, output, cpu).
 
     The group stays in the caller's session, so the mutants share the CPU with
     the tests that CI runs beside them instead of each taking a scheduler group
-    of its own.
+    of its own. The CPU time is user plus system time of the command and every
+    process it waited for.
     """
     begin = time.time()
     proc = subprocess.Popen(command, cwd=cwd, shell=True, stdout=subprocess.PIPE,
                             stderr=subprocess.STDOUT, text=True, process_group=0)
-    try:
-        output, _ = proc.communicate(timeout=timeout)
-        rc = proc.returncode
-    except subprocess.TimeoutExpired:
+    expired = threading.Event()
+
+    def kill():
+        expired.set()
         os.killpg(proc.pid, signal.SIGKILL)
-        output, _ = proc.communicate()
-        rc = None
-    return rc, time.time() - begin, output
+
+    timer = threading.Timer(timeout, kill) if timeout else None
+    if timer:
+        timer.start()
+    output = proc.stdout.read()
+    proc.stdout.close()
+    _, status, usage = os.wait4(proc.pid, 0)
+    if timer:
+        timer.cancel()
+    proc.returncode = os.waitstatus_to_exitcode(status)
+    rc = None if expired.is_set() else proc.returncode
+    return rc, time.time() - begin, output, usage.ru_utime + usage.ru_stime
 
 
 def make_test(copy, test, plusargs, timeout=None):
@@ -405,6 +415,13 @@ def apply_row(row, base, copy):
     return number
 
 
+def step_times(output):
+    """Build and run times that the Makefile printed, as text."""
+    found = re.findall(r"(built|ran) in ([\d.]+) s wall, ([\d.]+) s cpu", output)
+    return ", ".join("%s %.0f s wall %.0f s cpu" % (step, float(wall), float(cpu))
+                     for step, wall, cpu in found)
+
+
 def verdict(copy, row, rc):
     unit_dir = os.path.join(copy, "build", "unit_" + row["test"][len("unit-"):])
     if rc is None:
@@ -426,7 +443,8 @@ def prove(row, base, copy):
     if not os.path.exists(config):
         log("%s has no %s" % (row["id"], os.path.relpath(config, base)))
         return False
-    rc, seconds, output = sh("eqy -f -j 2 -d eqy %s" % config, copy, 1800)
+    rc, seconds, output, cpu = sh("eqy -f -j 2 -d eqy %s" % config, copy, 1800)
+    log("%s eqy %.0f s wall, %.0f s cpu" % (row["id"], seconds, cpu))
     with open(os.path.join(copy, "eqy.log"), "w") as handle:
         handle.write(output)
     return rc == 0 and "DONE (PASS" in output
@@ -455,11 +473,11 @@ def run(args):
     counts, proved = {}, {}
 
     def run_baseline(test):
-        rc, seconds, output = make_test(base, test[0], test[1])
+        rc, seconds, output, cpu = make_test(base, test[0], test[1])
         state = baseline[test]
         state["ok"], state["seconds"] = rc == 0, seconds
-        log("baseline %s %s (%.0f s)" % (" ".join(filter(None, test)), "passed" if rc == 0
-                                          else "FAILED, its rows wait", seconds))
+        log("baseline %s %s (%s)" % (" ".join(filter(None, test)), "passed" if rc == 0
+                                      else "FAILED, its rows wait", step_times(output)))
         if rc != 0:
             print("\n".join(output.splitlines()[-10:]), flush=True)
         state["done"].set()
@@ -477,9 +495,9 @@ def run(args):
                 result, why = None, "%s fails unmutated" % row["test"]
             else:
                 limit = max(900, 4 * baseline[test]["seconds"])
-                rc, seconds, _ = make_test(copy, row["test"], row["plusargs"], limit)
+                rc, seconds, output, cpu = make_test(copy, row["test"], row["plusargs"], limit)
                 result, why = verdict(copy, row, rc)
-                why += " (%.0f s)" % seconds
+                why += " (%s, %.0f s wall %.0f s cpu in all)" % (step_times(output), seconds, cpu)
                 if result == "survived" and row["disposition"].startswith("equivalent"):
                     proved[row["id"]] = prove(row, base, copy)
                     why += ", equivalence %s" % ("proved" if proved[row["id"]] else "NOT proved")
