@@ -5,15 +5,22 @@ BUILD      ?= build
 RTL_F      := rtl/mto.f
 DV_F       := dv/dv.f
 VERILATOR  ?= verilator
+BUILD_JOBS ?= 2
 VFLAGS     := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-              --x-assign unique --x-initial unique -j 2 \
+              --x-assign unique --x-initial unique -j $(BUILD_JOBS) \
               -CFLAGS -O1 +incdir+rtl +incdir+dv
 RUNFLAGS   := +verilator+rand+reset+2 +verilator+seed+1
+
+# Compile through ccache when it is installed, so a mutant build compiles
+# only the files its changed line reaches
+OBJCACHE   ?= $(shell command -v ccache > /dev/null && echo ccache)
+export OBJCACHE
 TIMED      := bash scripts/timed.sh
 
 UNITS      := $(patsubst dv/unit/tb_%.sv,%,$(wildcard dv/unit/tb_*.sv))
 TOP_TESTS  := $(shell cat dv/tests/ci_tests.txt dv/tests/long_tests.txt 2>/dev/null | grep -v '^\#' | awk '{print $$1}')
 LONG_TESTS := $(shell cat dv/tests/long_tests.txt 2>/dev/null | grep -v '^\#' | awk '{print $$1}')
+LONG_UNITS := $(shell cat dv/tests/unit_subsets.txt 2>/dev/null | grep -v '^\#' | awk '{print $$1}')
 
 .PHONY: all lint test elab unit top long clean regs synth mutants
 
@@ -41,10 +48,13 @@ lint:
 	verible-verilog-lint --ruleset=none --rules=line-length=length:100 $(FORMAT_FILES) || rc=1; \
 	exit $$rc
 
-# Unit testbenches
+# Unit testbenches, each built once and run with $(UNIT_ARGS) added
 unit: $(addprefix unit-,$(UNITS))
 
-$(addprefix unit-,$(UNITS)): unit-%:
+UNIT_SOURCES := $(wildcard rtl/*.v rtl/*.vh rtl/*.f rtl/common/*.v rtl/common/*.f \
+                  dv/*.f dv/*/*.sv dv/*/*.svh dv/*/*.f)
+
+$(BUILD)/unit_%/sim: $(UNIT_SOURCES)
 	@mkdir -p $(BUILD)/unit_$*
 	@echo "unit-$*: build"
 	@$(TIMED) "unit-$*: built in" --log $(BUILD)/unit_$*/build.log \
@@ -52,15 +62,16 @@ $(addprefix unit-,$(UNITS)): unit-%:
 	  -f $(RTL_F) -f $(DV_F) $$(test -f dv/unit/tb_$*.f && echo -f dv/unit/tb_$*.f) \
 	  dv/unit/tb_$*.sv -o sim \
 	  || { tail -30 $(BUILD)/unit_$*/build.log; exit 1; }
-	@echo "unit-$*: run"
-	@$(TIMED) "unit-$*: ran in" $(BUILD)/unit_$*/sim $(RUNFLAGS) | tee $(BUILD)/unit_$*/run.log; \
+
+$(addprefix unit-,$(UNITS)): unit-%: $(BUILD)/unit_%/sim
+	@echo "unit-$*: run $(UNIT_ARGS)"
+	@$(TIMED) "unit-$*: ran in" $(BUILD)/unit_$*/sim $(RUNFLAGS) $(UNIT_ARGS) \
+	  | tee $(BUILD)/unit_$*/run.log; \
 	  test $${PIPESTATUS[0]} -eq 0 && grep -q ' 0 failed' $(BUILD)/unit_$*/run.log
 
 # Edited one-step Syncs of tb_txts decoded by tshark, which must be installed
 .PHONY: pcap-check
-pcap-check:
-	@test -x $(BUILD)/unit_txts/sim && test -z "$$(find rtl dv -newer $(BUILD)/unit_txts/sim -name '*.*v' | head -1)" \
-	  || $(MAKE) --no-print-directory unit-txts
+pcap-check: $(BUILD)/unit_txts/sim
 	@mkdir -p $(BUILD)/pcap
 	@echo "pcap-check: capture"
 	@$(TIMED) "pcap-check: captured in" $(BUILD)/unit_txts/sim $(RUNFLAGS) +pcap=$(BUILD)/pcap/one_step.pcap > $(BUILD)/pcap/run.log 2>&1; \
@@ -89,8 +100,9 @@ $(addprefix top-,$(TOP_TESTS)): top-%:
 
 top: $(addprefix top-,$(TOP_TESTS))
 
-# Parameter-range and resolution runs, outside CI
-long: $(addprefix top-,$(LONG_TESTS))
+# Parameter-range and resolution runs, and the full runs of the units that
+# CI runs as a subset
+long: $(addprefix top-,$(LONG_TESTS)) $(addprefix unit-,$(LONG_UNITS))
 
 test:
 	@bash dv/run_tests.sh

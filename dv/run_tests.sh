@@ -6,35 +6,44 @@ jobs=${TEST_JOBS:-$(nproc)}
 mkdir -p build
 known=$(grep -v '^#' dv/tests/known_fail.txt 2>/dev/null | awk '{print $1}')
 
-# Collect the targets
+# Collect the targets, units with the plusargs of their CI subset
 targets=()
 for tb in dv/unit/tb_*.sv; do
-  name=$(basename "$tb" .sv); targets+=("unit-${name#tb_}")
+  name=$(basename "$tb" .sv); name=${name#tb_}
+  args=$(grep -v '^#' dv/tests/unit_subsets.txt 2>/dev/null | awk -v n="$name" '$1 == n' | cut -d' ' -f2-)
+  targets+=("unit-$name${args:+ $args}")
 done
 while read -r name _; do
   [ -n "$name" ] && targets+=("top-$name")
 done < <(grep -v '^#' dv/tests/ci_tests.txt 2>/dev/null)
 echo "test: ${#targets[@]} targets, $jobs at a time"
 
-# Build the shared top-level models first so parallel runs do not race
-grep -v '^#' dv/tests/ci_tests.txt 2>/dev/null | awk '{print $2}' | sort -u | xargs -P "$jobs" -I{} bash -c \
+# Build the shared top-level models first so parallel runs do not race, and
+# share the cores between them
+configs=$(grep -v '^#' dv/tests/ci_tests.txt 2>/dev/null | awk '{print $2}' | sort -u)
+count=$(echo "$configs" | grep -c .)
+export BUILD_JOBS=$(( jobs > count ? jobs / count : 1 ))
+echo "$configs" | xargs -P "$jobs" -I{} bash -c \
   'echo "test: building top config {}"
    if make -s build/top_{}/sim > build/top_{}.make.log 2>&1; then grep "built in" build/top_{}.make.log
    else echo "test: build of {} failed"; fi'
 
 # Run each target, keeping its log, and report it as it ends
+export BUILD_JOBS=1
 : > build/test_results.txt
 printf '%s\n' "${targets[@]}" | xargs -P "$jobs" -I{} bash -c \
-  'if bash scripts/timed.sh "test: {} ended in" --log build/{}.out make -s {} > build/{}.time; then
+  'read -r target args <<< "$1"
+   if bash scripts/timed.sh "test: $1 ended in" --log "build/$target.out" \
+        make -s "$target" UNIT_ARGS="$args" > "build/$target.time"; then
      verdict=PASS; word=passed; else verdict=FAIL; word=failed; fi
-   echo "$verdict {}" >> build/test_results.txt
-   echo "$(cat build/{}.time), $word"'
+   echo "$verdict $target" >> build/test_results.txt
+   echo "$(cat "build/$target.time"), $word"' _ {}
 
 pass=0; fail=0; kfail=0
 while read -r verdict target; do
   name=${target#*-}
   if [ "$verdict" = PASS ]; then
-    pass=$((pass + 1)); echo "test: $target passed"
+    pass=$((pass + 1))
     if echo "$known" | grep -qx "$name"; then echo "test: $target is listed as a known failure but passed"; fi
   elif echo "$known" | grep -qx "$name"; then
     kfail=$((kfail + 1)); echo "test: $target failed (known issue, see dv/tests/known_fail.txt)"

@@ -6,6 +6,7 @@ import csv
 import hashlib
 import os
 import re
+import shlex
 import shutil
 import signal
 import subprocess
@@ -369,11 +370,7 @@ def sh(command, cwd, timeout=None):
 
 def make_test(copy, test, plusargs, timeout=None):
     """Build and run one unit test in a copy, the same way CI does."""
-    extra = os.path.join("build", "plusargs_%s.mk" % test)
-    os.makedirs(os.path.join(copy, "build"), exist_ok=True)
-    with open(os.path.join(copy, extra), "w") as handle:
-        handle.write("RUNFLAGS += %s\n" % plusargs)
-    return sh("make -s -f Makefile -f %s %s" % (extra, test), copy, timeout)
+    return sh("make -s %s UNIT_ARGS=%s" % (test, shlex.quote(plusargs)), copy, timeout)
 
 
 def copy_tree(source, target):
@@ -537,7 +534,7 @@ def main():
     draw_args.add_argument("--data", type=int, default=15)
     run_args = sub.add_parser("run", help="run mutants against their tests")
     run_args.add_argument("ids", nargs="*")
-    run_args.add_argument("--jobs", type=int, default=os.cpu_count() or 4)
+    run_args.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     args = parser.parse_args()
     draw(args) if args.command == "draw" else run(args)
 

@@ -1277,6 +1277,8 @@ module tb_ddmtd;
     if ($test$plusargs("short")) begin
       long_stop();
       helper_reset();
+      check(carries > 20, $sformatf("merged timestamps carried into the seconds %0d times", carries
+            ));
       check(false_stop == 0, $sformatf("no running port flagged as stopped (%0d cycles)", false_stop
             ));
       check(gray_errors == 0, $sformatf(
