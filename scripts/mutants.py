@@ -369,8 +369,18 @@ def sh(command, cwd, timeout=None):
 
 
 def make_test(copy, test, plusargs, timeout=None):
-    """Build and run one unit test in a copy, the same way CI does."""
-    return sh("make -s %s UNIT_ARGS=%s" % (test, shlex.quote(plusargs)), copy, timeout)
+    """Build and run one unit test in a copy, the same way CI does.
+
+    Returns (rc, run seconds, output, cpu seconds). The time limit applies to
+    the run alone, so a build slowed down by other load is never cut short.
+    """
+    sim = os.path.join("build", "unit_" + test[len("unit-"):], "sim")
+    rc, _, built, build_cpu = sh("make -s %s" % sim, copy)
+    if rc != 0:
+        return rc, 0, built, build_cpu
+    rc, seconds, ran, run_cpu = sh("make -s %s UNIT_ARGS=%s" % (test, shlex.quote(plusargs)),
+                                   copy, timeout)
+    return rc, seconds, built + ran, build_cpu + run_cpu
 
 
 def copy_tree(source, target):
@@ -494,7 +504,7 @@ def run(args):
                 limit = max(900, 4 * baseline[test]["seconds"])
                 rc, seconds, output, cpu = make_test(copy, row["test"], row["plusargs"], limit)
                 result, why = verdict(copy, row, rc)
-                why += " (%s, %.0f s wall %.0f s cpu in all)" % (step_times(output), seconds, cpu)
+                why += " (%s, %.0f s cpu in all)" % (step_times(output), cpu)
                 if result == "survived" and row["disposition"].startswith("equivalent"):
                     proved[row["id"]] = prove(row, base, copy)
                     why += ", equivalence %s" % ("proved" if proved[row["id"]] else "NOT proved")
