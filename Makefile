@@ -93,12 +93,18 @@ $(BUILD)/top_%/sim: $(shell cat $(RTL_F) rtl/*/*.f rtl/*.f 2>/dev/null | grep '\
 $(addprefix top-,$(TOP_TESTS)): top-%:
 	@line=$$(grep -h "^$* " dv/tests/ci_tests.txt dv/tests/long_tests.txt | head -1); cfg=$$(echo $$line | awk '{print $$2}'); \
 	  args=$$(echo $$line | cut -d' ' -f3-); \
-	  $(MAKE) -s $(BUILD)/top_$$cfg/sim && \
+	  $(MAKE) -s top-config-$$cfg && \
 	  echo "top-$*: run $$args" && \
 	  $(TIMED) "top-$*: ran in" $(BUILD)/top_$$cfg/sim $(RUNFLAGS) +TEST=$* $$args | tee $(BUILD)/top-$*.log; \
 	  test $${PIPESTATUS[0]} -eq 0 && grep -q ' 0 failed' $(BUILD)/top-$*.log
 
 top: $(addprefix top-,$(TOP_TESTS))
+
+# Build one top-level configuration under a lock, so that tests started in
+# parallel wait for a single build
+top-config-%:
+	@mkdir -p $(BUILD)
+	@flock $(BUILD)/top_$*.lock $(MAKE) -s $(BUILD)/top_$*/sim
 
 # Parameter-range and resolution runs, and the full runs of the units that
 # CI runs as a subset

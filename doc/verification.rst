@@ -1539,13 +1539,15 @@ You run every row with ``make mutants``, or chosen rows with
    the line and checks with ``diff -r`` that the copy differs from the
    snapshot in that line alone. A line that has moved is found by its old
    text, nearest to the recorded line number.
-4. It runs ``make <test>`` in the copy with the row's plusargs and records
-   the result in the table.
+4. It builds the row's unit in the copy, runs ``make <test>`` there with
+   the row's plusargs and records the result in the table.
 
 As many rows run at a time as the machine has cores (``--jobs`` changes
-this, and ``.ci/run`` gives half of them). The run prints a line for
-every test and row, and it exits non-zero while any survivor has neither a
-proof nor a waiver.
+this). The run prints a line for every test and row with the wall and CPU
+time of its build and its run, and it exits non-zero while any survivor has
+neither a proof nor a waiver. When ccache is installed, a copy compiles only
+the generated files that its changed line reaches, and it takes every other
+object from the cache that the snapshot's build filled.
 
 ============  ===============================================================
 Result        Meaning
@@ -1554,15 +1556,13 @@ Result        Meaning
               the cycle watchdog, after it passed unmutated
 ``survived``  The test passed on the mutant
 ``no-build``  The copy did not build, which is not a kill
-``timeout``   The test ran past four times its unmutated time (at least
-              900 s), which is not a kill
+``timeout``   The run ran past four times its unmutated run time (at
+              least 900 s), which is not a kill. The build has no limit
 ``gone``      The old text is no longer in the file
 ============  ===============================================================
 
-The DDMTD rows run ``unit-ddmtd`` with ``+short``, which ends the testbench
-after the stopped-clock check at cycle 455000, about a third of the full run,
-with its final checks on stopped flags, Gray codes and merged timestamps.
-Without the plusarg the testbench runs as before.
+The DDMTD rows run ``unit-ddmtd`` with ``+short``, the subset that CI also
+runs (see `Continuous integration`_).
 
 Survivors
 ~~~~~~~~~

@@ -18,15 +18,10 @@ while read -r name _; do
 done < <(grep -v '^#' dv/tests/ci_tests.txt 2>/dev/null)
 echo "test: ${#targets[@]} targets, $jobs at a time"
 
-# Build the shared top-level models first so parallel runs do not race, and
-# share the cores between them
+# Start the top-level builds first, in the same pool as the tests. Each test
+# waits for its build under a lock, and the other cores run unit tests.
 configs=$(grep -v '^#' dv/tests/ci_tests.txt 2>/dev/null | awk '{print $2}' | sort -u)
-count=$(echo "$configs" | grep -c .)
-export BUILD_JOBS=$(( jobs > count ? jobs / count : 1 ))
-echo "$configs" | xargs -P "$jobs" -I{} bash -c \
-  'echo "test: building top config {}"
-   if make -s build/top_{}/sim > build/top_{}.make.log 2>&1; then grep "built in" build/top_{}.make.log
-   else echo "test: build of {} failed"; fi'
+targets=($(printf 'top-config-%s\n' $configs) "${targets[@]}")
 
 # Run each target, keeping its log, and report it as it ends
 export BUILD_JOBS=1
@@ -36,8 +31,11 @@ printf '%s\n' "${targets[@]}" | xargs -P "$jobs" -I{} bash -c \
    if bash scripts/timed.sh "test: $1 ended in" --log "build/$target.out" \
         make -s "$target" UNIT_ARGS="$args" > "build/$target.time"; then
      verdict=PASS; word=passed; else verdict=FAIL; word=failed; fi
-   echo "$verdict $target" >> build/test_results.txt
-   echo "$(cat "build/$target.time"), $word"' _ {}
+   case $target in
+     top-config-*) grep "built in" "build/$target.out" || echo "test: build of $target failed" ;;
+     *) echo "$verdict $target" >> build/test_results.txt
+        echo "$(cat "build/$target.time"), $word" ;;
+   esac' _ {}
 
 pass=0; fail=0; kfail=0
 while read -r verdict target; do
