@@ -135,7 +135,7 @@ cdc:
 
 # Mutation testing on copies under build/mutants
 mutants:
-	@python3 scripts/mutants.py run $(if $(MUTANT_JOBS),--jobs $(MUTANT_JOBS))
+	@python3 scripts/mutants.py run $(if $(MUTANT_JOBS),--jobs $(MUTANT_JOBS)) $(MUTANT_ARGS)
 
 # Yosys synthesis for ASAP7 and OpenSTA timing, outside CI
 synth:

@@ -490,7 +490,12 @@ def run(args):
     if args.ids:
         chosen = [row for row in rows if row["id"] in args.ids]
     else:
-        chosen = [row for row in rows if row["result"] not in OUT_OF_TABLE]
+        # Rows of a new draw join the default run once they have a result
+        chosen = [row for row in rows if row["result"] not in OUT_OF_TABLE
+                  and (row["result"] or args.pending)]
+        pending = [row["id"] for row in rows if not row["result"] and row not in chosen]
+        if pending:
+            log("%d rows not yet run, left to --pending: %s" % (len(pending), " ".join(pending)))
     waived = [row for row in rows if row["disposition"].startswith("waived")]
     if len(waived) > MAX_WAIVED:
         sys.exit("mutants: %d waivers, at most %d allowed" % (len(waived), MAX_WAIVED))
@@ -574,6 +579,8 @@ def main():
                            help="rows taken first from FILE, in shuffled order")
     run_args = sub.add_parser("run", help="run mutants against their tests")
     run_args.add_argument("ids", nargs="*")
+    run_args.add_argument("--pending", action="store_true",
+                          help="also run the rows that have no result yet")
     run_args.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     args = parser.parse_args()
     draw(args) if args.command == "draw" else run(args)
