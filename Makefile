@@ -14,7 +14,8 @@ UNITS      := $(patsubst dv/unit/tb_%.sv,%,$(wildcard dv/unit/tb_*.sv))
 TOP_TESTS  := $(shell cat dv/tests/ci_tests.txt dv/tests/long_tests.txt 2>/dev/null | grep -v '^\#' | awk '{print $$1}')
 LONG_TESTS := $(shell cat dv/tests/long_tests.txt 2>/dev/null | grep -v '^\#' | awk '{print $$1}')
 
-.PHONY: all lint test elab unit top long clean regs synth mutants
+.PHONY: all lint test elab unit top long clean regs synth mutants layout layout-sta \
+        layout-report pnr
 
 all: lint test elab
 
@@ -113,6 +114,32 @@ synth:
 	@echo "synth: OpenSTA, log in $(BUILD)/synth/sta.log"
 	@SYNTH_DIR=$(BUILD)/synth sta -no_splash -exit syn/sta.tcl 2>&1 | tee $(BUILD)/synth/sta.log; \
 	  test $${PIPESTATUS[0]} -eq 0
+
+# Unit layout for ASAP7, outside CI, one unit a run
+UNIT   ?= mto_tod
+LAYOUT := $(BUILD)/layout/$(UNIT)
+
+layout:
+	@test -n "$(FLOW_HOME)" || { echo "layout: FLOW_HOME is not set"; exit 1; }
+	@test -f syn/$(UNIT).mk || { echo "layout: no syn/$(UNIT).mk"; exit 1; }
+	@mkdir -p $(LAYOUT)
+	@echo "layout: ORFS on $(UNIT) from synthesis to final report, log in $(LAYOUT)/orfs.log"
+	@TMPDIR=/tmp TERM=xterm $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/$(UNIT).mk \
+	  WORK_HOME=$(abspath $(LAYOUT)) finish > $(LAYOUT)/orfs.log 2>&1 \
+	  || { tail -30 $(LAYOUT)/orfs.log; exit 1; }
+	@$(MAKE) --no-print-directory layout-sta UNIT=$(UNIT)
+
+# Sign-off timing and checks of a finished unit
+layout-sta:
+	@echo "layout-sta: OpenROAD on $(UNIT), log in $(LAYOUT)/sta.log"
+	@LAYOUT_DIR=$(abspath $(LAYOUT)) UNIT=$(UNIT) openroad -no_splash -exit syn/layout_sta.tcl \
+	  2>&1 | tee $(LAYOUT)/sta.log; test $${PIPESTATUS[0]} -eq 0
+
+pnr: layout
+
+# One table over every unit that was laid out
+layout-report:
+	@python3 syn/layout_report.py $(BUILD)/layout
 
 # Generated register files
 regs:

@@ -1,0 +1,104 @@
+# Marettimo-PTP unit constraints
+
+# Times are in ps
+set clk_period  2560
+set ddmtd_log2n 14
+set hclk_period [expr {$clk_period / (1.0 - pow(2.0, -$ddmtd_log2n))}]
+
+# Port budget between units
+# Each side of a port between two units gets an equal share of the period
+# after the wire allowance, which also covers the clock skew between the
+# units. A port is constrained with the other side's share as its external
+# delay. The minimum delays promise and assume one external clock-to-Q.
+set wire_allowance [expr {$clk_period / 10.0}]
+set unit_share     [expr {($clk_period - $wire_allowance) / 2.0}]
+set io_max         [expr {$clk_period - $unit_share}]
+set in_min         50
+set out_min        [expr {-$in_min}]
+
+# Look up pins and stop when a pattern matches nothing
+proc mto_pins {pattern} {
+  set pins [get_pins -quiet $pattern]
+  if {[llength $pins] == 0} {
+    error "no pins match $pattern"
+  }
+  return $pins
+}
+
+# Look up ports and stop when a pattern matches nothing
+proc mto_ports {patterns} {
+  set ports {}
+  foreach pattern $patterns {
+    set matched [get_ports -quiet $pattern]
+    if {[llength $matched] == 0} {
+      error "no ports match $pattern"
+    }
+    set ports [concat $ports $matched]
+  }
+  return $ports
+}
+
+# Apply the port budget of one clock
+proc mto_budget {clock ports} {
+  global io_max in_min out_min
+  set inputs  {}
+  set outputs {}
+  foreach port $ports {
+    if {[get_property $port direction] eq "input"} {
+      lappend inputs $port
+    } else {
+      lappend outputs $port
+    }
+  }
+  if {[llength $inputs] > 0} {
+    set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
+    set_input_delay -max $io_max -clock $clock $inputs
+    set_input_delay -min $in_min -clock $clock $inputs
+  }
+  if {[llength $outputs] > 0} {
+    set_load 3.9 $outputs
+    set_output_delay -max $io_max -clock $clock $outputs
+    set_output_delay -min $out_min -clock $clock $outputs
+  }
+}
+
+# Every data port that no other clock claims
+proc mto_other_ports {claimed} {
+  set names {}
+  foreach port $claimed {
+    lappend names [get_full_name $port]
+  }
+  set ports {}
+  foreach port [concat [all_inputs -no_clocks] [all_outputs]] {
+    if {[lsearch -exact $names [get_full_name $port]] < 0} {
+      lappend ports $port
+    }
+  }
+  return $ports
+}
+
+# Bound every crossing between two clocks
+# Every crossing goes through a wrapper of rtl/common or a Gray counter, so
+# only the data path is timed, within one destination period. A floor of
+# zero replaces the hold check. set_clock_groups is not used because it
+# would also remove the named bounds.
+proc mto_async {clocks} {
+  global clk_period
+  foreach from $clocks {
+    foreach to $clocks {
+      if {$from ne $to} {
+        set_max_delay $clk_period -ignore_clock_latency \
+          -from [get_clocks $from] -to [get_clocks $to] -comment "async $from to $to"
+        set_min_delay 0 -ignore_clock_latency \
+          -from [get_clocks $from] -to [get_clocks $to] -comment "async $from to $to"
+      }
+    }
+  }
+}
+
+# Bound the skew between the bits of a Gray pointer or counter
+proc mto_gray {from pattern name} {
+  global clk_period
+  set_max_delay $clk_period -ignore_clock_latency -from [get_clocks $from] \
+    -to [mto_pins $pattern] -comment $name
+}
