@@ -123,6 +123,7 @@ layout:
 	@test -n "$(FLOW_HOME)" || { echo "layout: FLOW_HOME is not set"; exit 1; }
 	@test -f syn/$(UNIT).mk || { echo "layout: no syn/$(UNIT).mk"; exit 1; }
 	@mkdir -p $(LAYOUT)
+	@git rev-parse --short HEAD > $(LAYOUT)/commit.txt
 	@echo "layout: ORFS on $(UNIT) from synthesis to final report, log in $(LAYOUT)/orfs.log"
 	@TMPDIR=/tmp TERM=xterm $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/$(UNIT).mk \
 	  WORK_HOME=$(abspath $(LAYOUT)) finish > $(LAYOUT)/orfs.log 2>&1 \

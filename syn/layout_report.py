@@ -1,0 +1,106 @@
+#!/usr/bin/env python3
+# Marettimo-PTP unit layout table
+
+import pathlib
+import re
+import sys
+
+UNITS = ["mto_rxts", "mto_txts", "mto_ddmtd", "mto_tod", "mto_regs", "mto_servo", "mto_exch"]
+CLOCKS = {"mto_rxts": ["clk", "rx_clk"], "mto_ddmtd": ["clk", "hclk", "rx_clk"]}
+GRAY_UNITS = ["mto_ddmtd"]
+COUNTS = ["cells", "flops", "drc", "antenna", "max_slew", "max_capacitance", "max_fanout"]
+FIGURES = ["area", "utilization"]
+
+
+def fail(message):
+    print(f"layout-report: {message}")
+    sys.exit(1)
+
+
+# Read one signoff.txt into a dictionary keyed by its words
+def read_signoff(unit, path):
+    if not path.is_file():
+        fail(f"{path} is missing")
+    figures = {}
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        words = line.split()
+        try:
+            value = float(words[-1])
+        except (IndexError, ValueError):
+            fail(f"{path}:{number}: cannot parse '{line}'")
+        figures[tuple(words[:-1])] = value
+    keys = [(name,) for name in COUNTS + FIGURES]
+    for clock in CLOCKS.get(unit, ["clk"]):
+        for check in ["setup", "hold"]:
+            keys += [(check, corner, clock) for corner in ["WC", "BC"]]
+    if unit in GRAY_UNITS:
+        keys += [("bound", "gray_min"), ("bound", "gray_max")]
+    for key in keys:
+        if key not in figures:
+            fail(f"{path}: no figure for {' '.join(key)}")
+    return figures
+
+
+# List what keeps a unit from sign-off
+def misses(unit, figures):
+    found = []
+    for key, value in figures.items():
+        if key[0] in ("setup", "hold", "bound") and value < 0:
+            found.append(" ".join(key))
+    for name in ["drc", "antenna", "max_slew", "max_capacitance", "max_fanout"]:
+        if figures[(name,)] > 0:
+            found.append(name)
+    return found
+
+
+def main():
+    root = pathlib.Path(sys.argv[1] if len(sys.argv) > 1 else "build/layout")
+    units = sys.argv[2:] or [unit for unit in UNITS if (root / unit / "orfs.log").is_file()]
+    if not units:
+        fail(f"no unit layout under {root}")
+    print(f"layout-report: {len(units)} units under {root}: {' '.join(units)}")
+
+    header = ["Unit", "Commit", "Cells", "Flops", "Area um2", "Util %", "Clock",
+              "Setup WC", "Setup BC", "Hold WC", "Hold BC", "Gray min", "Gray max",
+              "DRC", "Antenna", "Slew", "Cap", "Fanout"]
+    rows = []
+    verdicts = []
+    for unit in units:
+        commit_file = root / unit / "commit.txt"
+        if not commit_file.is_file() or not re.fullmatch(r"[0-9a-f]{7,40}\s*", commit_file.read_text()):
+            fail(f"{commit_file} is missing or has no commit")
+        figures = read_signoff(unit, root / unit / "signoff.txt")
+        for index, clock in enumerate(CLOCKS.get(unit, ["clk"])):
+            first = index == 0
+            gray = unit in GRAY_UNITS and first
+            rows.append([
+                unit if first else "", commit_file.read_text().strip() if first else "",
+                f"{figures[('cells',)]:.0f}" if first else "",
+                f"{figures[('flops',)]:.0f}" if first else "",
+                f"{figures[('area',)]:.1f}" if first else "",
+                f"{figures[('utilization',)]:.1f}" if first else "",
+                clock,
+                f"{figures[('setup', 'WC', clock)]:.1f}", f"{figures[('setup', 'BC', clock)]:.1f}",
+                f"{figures[('hold', 'WC', clock)]:.1f}", f"{figures[('hold', 'BC', clock)]:.1f}",
+                f"{figures[('bound', 'gray_min')]:.1f}" if gray else "",
+                f"{figures[('bound', 'gray_max')]:.1f}" if gray else "",
+            ] + [f"{figures[(name,)]:.0f}" if first else ""
+                 for name in ["drc", "antenna", "max_slew", "max_capacitance", "max_fanout"]])
+        missed = misses(unit, figures)
+        verdicts.append(f"{unit}: " + ("signed off" if not missed else "misses " + ", ".join(missed)))
+
+    # Print a reStructuredText simple table
+    widths = [max(len(row[column]) for row in rows + [header]) for column in range(len(header))]
+    rule = "  ".join("=" * width for width in widths)
+    print(rule)
+    print("  ".join(text.ljust(width) for text, width in zip(header, widths)).rstrip())
+    print(rule)
+    for row in rows:
+        print("  ".join(text.ljust(width) for text, width in zip(row, widths)).rstrip())
+    print(rule)
+    for verdict in verdicts:
+        print(f"layout-report: {verdict}")
+
+
+if __name__ == "__main__":
+    main()

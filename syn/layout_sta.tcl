@@ -1,0 +1,148 @@
+# Marettimo-PTP sign-off of one unit layout
+
+set unit       $::env(UNIT)
+set layout_dir $::env(LAYOUT_DIR)
+set results    $layout_dir/results/asap7/$unit/base
+set reports    $layout_dir/reports/asap7/$unit/base
+set lib_dir    $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
+set summary    [open $layout_dir/signoff.txt w]
+
+proc say {line} {
+  global summary
+  puts "layout-sta: $line"
+  puts $summary $line
+}
+
+# Check that a flow output exists
+proc need {file} {
+  if {![file exists $file] || [file size $file] == 0} {
+    error "layout-sta: $file is missing or empty"
+  }
+  return $file
+}
+
+suppress_msg 1111 1212
+
+# Read the slow and fast corners
+define_corners WC BC
+foreach {corner process} {WC SS BC FF} {
+  puts "layout-sta: read the $corner libraries"
+  foreach name [list AO_RVT_${process}_nldm_211120.lib.gz \
+                     INVBUF_RVT_${process}_nldm_220122.lib.gz \
+                     OA_RVT_${process}_nldm_211120.lib.gz \
+                     SEQ_RVT_${process}_nldm_220123.lib \
+                     SIMPLE_RVT_${process}_nldm_211120.lib.gz] {
+    read_liberty -corner $corner $lib_dir/asap7sc7p5t_$name
+  }
+  read_liberty -corner $corner $lib_dir/fakeregfile_64x64.lib
+}
+
+# Read the routed design and its extracted parasitics
+puts "layout-sta: read $results/6_final.odb"
+read_db [need $results/6_final.odb]
+read_sdc [need $results/6_final.sdc]
+set_propagated_clock [all_clocks]
+foreach corner {WC BC} {
+  read_spef -corner $corner [need $results/6_final.spef]
+}
+
+# Count cells, flops and area without fill, tap and antenna cells
+set block [ord::get_db_block]
+set dbu   [$block getDbUnitsPerMicron]
+set cells 0
+set area  0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  set type   [$master getType]
+  if {[$master isFiller] || [string match ENDCAP* $type] ||
+      $type in {CORE_SPACER CORE_WELLTAP CORE_ANTENNACELL}} {
+    continue
+  }
+  incr cells
+  set area [expr {$area + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+}
+set core [$block getCoreArea]
+set core_area [expr {double([$core dx]) * [$core dy] / $dbu / $dbu}]
+say "cells $cells"
+say "flops [llength [all_registers -edge_triggered -cells]]"
+say [format "area %.1f" $area]
+say [format "utilization %.1f" [expr {100.0 * $area / $core_area}]]
+
+# Worst slack of the paths selected by the arguments, in ps
+proc worst {what args} {
+  set path_ends [find_timing_paths {*}$args -group_path_count 1 -endpoint_path_count 1]
+  if {[llength $path_ends] == 0} {
+    error "layout-sta: no timed path for $what"
+  }
+  set slack [expr {1e30}]
+  foreach path_end $path_ends {
+    set slack [expr {min($slack, [$path_end slack] * 1e12)}]
+  }
+  return $slack
+}
+
+# Worst setup and hold slack of every clock at both corners
+set clocks {}
+foreach clock [all_clocks] {
+  lappend clocks [get_name $clock]
+}
+foreach corner {WC BC} {
+  foreach clock [lsort $clocks] {
+    say [format "setup %s %s %.1f" $corner $clock \
+           [worst "setup $clock" -path_delay max -corner $corner -path_group $clock]]
+    say [format "hold %s %s %.1f" $corner $clock \
+           [worst "hold $clock" -path_delay min -corner $corner -path_group $clock]]
+  }
+}
+
+# Named bounds
+# The Gray copies and the samplers are in the DDMTD unit only.
+set bounds {}
+if {$unit eq "mto_ddmtd"} {
+  set gray [concat [get_pins {*u_rise_sync.sync_reg[0]*/D}] \
+              [get_pins {*u_fall_sync.sync_reg[0]*/D}]]
+  set sampler [get_pins {u_sampler.*/D}]
+  if {[llength $gray] == 0 || [llength $sampler] == 0} {
+    error "layout-sta: no Gray copy or sampler pins"
+  }
+  lappend bounds gray_max max $gray gray_min min $gray sampler_max max $sampler
+}
+foreach {name delay pins} $bounds {
+  set slack 1e30
+  foreach corner {WC BC} {
+    set slack [expr {min($slack, [worst $name -path_delay $delay -corner $corner -to $pins])}]
+  }
+  say [format "bound %s %.1f" $name $slack]
+}
+
+# Electrical checks over both corners
+say "max_slew [sta::max_slew_violation_count]"
+say "max_capacitance [sta::max_capacitance_violation_count]"
+say "max_fanout [sta::max_fanout_violation_count]"
+
+# Antenna check of the routed wires
+set antenna_nets [check_antennas -report_file $layout_dir/antenna.rpt]
+say "antenna $antenna_nets"
+
+# Routing violations left by the detailed router
+set channel [open [need $reports/5_route_drc.rpt]]
+set drc [regexp -all -line {^\s*violation type:} [read $channel]]
+close $channel
+say "drc $drc"
+
+# Detailed reports
+puts "layout-sta: write the reports"
+check_setup -verbose > $layout_dir/check.rpt
+foreach corner {WC BC} {
+  set suffix [string tolower $corner]
+  report_checks -path_delay max -corner $corner -group_path_count 5 \
+    -fields {slew cap fanout} -digits 1 > $layout_dir/setup_$suffix.rpt
+  report_checks -path_delay min -corner $corner -group_path_count 5 \
+    -digits 1 > $layout_dir/hold_$suffix.rpt
+}
+report_check_types -max_slew -max_capacitance -max_fanout -violators > $layout_dir/electrical.rpt
+close $summary
+if {[file size $layout_dir/check.rpt] != 0} {
+  error "layout-sta: unclocked or unconstrained points, see $layout_dir/check.rpt"
+}
+puts "layout-sta: done, summary in $layout_dir/signoff.txt"
