@@ -6,15 +6,24 @@ set ddmtd_log2n 14
 set hclk_period [expr {$clk_period / (1.0 - pow(2.0, -$ddmtd_log2n))}]
 
 # Port budget between units
-# Each side of a port between two units gets an equal share of the period
-# after the wire allowance, which also covers the clock skew between the
-# units. A port is constrained with the other side's share as its external
-# delay. The minimum delays promise and assume one external clock-to-Q.
+# The two sides of a port between units share the period after the wire
+# allowance, which also covers the clock skew between the units. Each side
+# constrains a port with the other side's share as its external delay.
+# A cfg_ port comes straight from a configuration flop of mto_regs, so its
+# sender keeps a short share and the receiver gets the rest. Every other
+# port is split evenly. The minimum delays promise and assume one external
+# clock-to-Q.
 set wire_allowance [expr {$clk_period / 10.0}]
-set unit_share     [expr {($clk_period - $wire_allowance) / 2.0}]
-set io_max         [expr {$clk_period - $unit_share}]
+set flop_share     [expr {$clk_period / 5.0}]
+set even_share     [expr {($clk_period - $wire_allowance) / 2.0}]
 set in_min         50
 set out_min        [expr {-$in_min}]
+
+# External delays of the two port classes
+set flop_in_max  [expr {$wire_allowance + $flop_share}]
+set flop_out_max [expr {$clk_period - $flop_share}]
+set even_max     [expr {$clk_period - $even_share}]
+set flop_ports   {cfg_*}
 
 # Look up pins and stop when a pattern matches nothing
 proc mto_pins {pattern} {
@@ -40,25 +49,30 @@ proc mto_ports {patterns} {
 
 # Apply the port budget of one clock
 proc mto_budget {clock ports} {
-  global io_max in_min out_min
-  set inputs  {}
-  set outputs {}
+  global flop_in_max flop_out_max even_max in_min out_min flop_ports
+  set groups [dict create]
   foreach port $ports {
-    if {[get_property $port direction] eq "input"} {
-      lappend inputs $port
-    } else {
-      lappend outputs $port
+    set class even
+    foreach pattern $flop_ports {
+      if {[string match $pattern [get_full_name $port]]} {
+        set class flop
+      }
     }
+    dict lappend groups "$class [get_property $port direction]" $port
   }
-  if {[llength $inputs] > 0} {
-    set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
-    set_input_delay -max $io_max -clock $clock $inputs
-    set_input_delay -min $in_min -clock $clock $inputs
-  }
-  if {[llength $outputs] > 0} {
-    set_load 3.9 $outputs
-    set_output_delay -max $io_max -clock $clock $outputs
-    set_output_delay -min $out_min -clock $clock $outputs
+  dict for {key group} $groups {
+    lassign $key class direction
+    if {$direction eq "input"} {
+      set max [expr {$class eq "flop" ? $flop_in_max : $even_max}]
+      set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $group
+      set_input_delay -max $max -clock $clock $group
+      set_input_delay -min $in_min -clock $clock $group
+    } else {
+      set max [expr {$class eq "flop" ? $flop_out_max : $even_max}]
+      set_load 3.9 $group
+      set_output_delay -max $max -clock $clock $group
+      set_output_delay -min $out_min -clock $clock $group
+    }
   }
 }
 
