@@ -6,4 +6,6 @@ source $::env(MTO_ROOT)/syn/unit.sdc
 create_clock -name clk -period $clk_period [get_ports clk]
 
 # Ports
-mto_budget clk [mto_other_ports {}]
+set block_ports [mto_ports {rst}]
+mto_block_budget clk $block_ports
+mto_budget clk [mto_other_ports $block_ports]

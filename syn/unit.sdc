@@ -19,7 +19,12 @@ set even_share     [expr {($clk_period - $wire_allowance) / 2.0}]
 set in_min         50
 set out_min        [expr {-$in_min}]
 
-# External delays of the two port classes
+# A unit port wired straight to a block port keeps the block's own budget
+# of a quarter period outside the block
+set block_max     [expr {$clk_period / 4.0}]
+set block_out_min 0
+
+# External delays of the two port classes between units
 set flop_in_max  [expr {$wire_allowance + $flop_share}]
 set flop_out_max [expr {$clk_period - $flop_share}]
 set even_max     [expr {$clk_period - $even_share}]
@@ -72,6 +77,22 @@ proc mto_budget {clock ports} {
       set_load 3.9 $group
       set_output_delay -max $max -clock $clock $group
       set_output_delay -min $out_min -clock $clock $group
+    }
+  }
+}
+
+# Apply the block budget to ports wired straight to block ports
+proc mto_block_budget {clock ports} {
+  global block_max in_min block_out_min
+  foreach port $ports {
+    if {[get_property $port direction] eq "input"} {
+      set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $port
+      set_input_delay -max $block_max -clock $clock $port
+      set_input_delay -min $in_min -clock $clock $port
+    } else {
+      set_load 3.9 $port
+      set_output_delay -max $block_max -clock $clock $port
+      set_output_delay -min $block_out_min -clock $clock $port
     }
   }
 }
