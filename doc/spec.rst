@@ -445,8 +445,11 @@ write only in a long run of frames of one word each, which it cannot drain
 faster than they come, and such a status is not counted.
 
 Each bit of ``gray_rise`` and ``gray_fall`` passes through its own
-``mto_sync_bit``, which is legal because the counters are Gray coded. The
-first flop samples the counters at every ``rx_clk`` edge, and the sample
+``mto_sync_bit``, which is legal because the counters are Gray coded. These
+synchronizers are placed in ``mto_ddmtd``, one pair for each port, and
+reach ``mto_rxts`` as ``rx_gray_rise`` and ``rx_gray_fall`` in the port's RX
+clock, so that the copies and the flops that sample them are laid out
+together. The first flop samples the counters at every ``rx_clk`` edge, and the sample
 taken by edge e leaves the second flop in the cycle after edge e + 1. The
 parser raises ``m_sof`` in the cycle after edge e that received the SOF word,
 so the item is written one cycle after ``m_sof``, when the synchronizer output
@@ -688,8 +691,8 @@ Coarse-fine merge (``mto_ddmtd``)
 rising ``clk`` edge) and two Gray copies of it: ``gray_rise`` updated at the
 rising edge, and ``gray_fall`` updated at the falling edge with the value of
 ``cnt``. ``gray_fall`` is the only falling-edge register of the block, and the
-SDC constrains the half-cycle path from ``cnt`` into it. Both copies go to
-every RX domain. An RX edge in core cycle m at fraction phi of the cycle (phi
+SDC constrains the half-cycle path from ``cnt`` into it. Both copies are
+synchronized into every RX domain inside ``mto_ddmtd``. An RX edge in core cycle m at fraction phi of the cycle (phi
 is the RX edge's lag behind the rising ``clk`` edge, in cycles) sees
 ``cnt_rise = m`` when phi is inside the rising window, and sees ``cnt_fall =
 m - 1`` for phi < 0.5 or ``m`` for phi > 0.5 when phi is inside the falling

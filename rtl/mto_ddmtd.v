@@ -11,9 +11,10 @@ module mto_ddmtd #(
     input wire                 hclk,
     input wire                 hrst,
     input wire [NUM_PORTS-1:0] rx_clk,
+    input wire [NUM_PORTS-1:0] rx_rst,
 
-    output wire [`MTO_CCNT_W-1:0] gray_rise,
-    output wire [`MTO_CCNT_W-1:0] gray_fall,
+    output wire [`MTO_CCNT_W*NUM_PORTS-1:0] rx_gray_rise,
+    output wire [`MTO_CCNT_W*NUM_PORTS-1:0] rx_gray_fall,
 
     input  wire [             NUM_PORTS-1:0] s_sfd_valid,
     input  wire [ `MTO_CCNT_W*NUM_PORTS-1:0] s_sfd_cnt_rise,
@@ -58,6 +59,8 @@ module mto_ddmtd #(
   reg  [CW-1:0] cnt_reg;
   reg  [CW-1:0] gray_rise_reg;
   reg  [CW-1:0] gray_fall_reg;
+  wire [CW-1:0] gray_rise;
+  wire [CW-1:0] gray_fall;
   wire [CW-1:0] cnt_next = cnt_reg + 1'b1;
 
   always @(posedge clk) begin
@@ -156,6 +159,7 @@ module mto_ddmtd #(
   );
 
   genvar p;
+  genvar i;
   generate
     for (p = 0; p <= P; p = p + 1) begin : g_level
       mto_sync_bit u_sync (
@@ -213,6 +217,24 @@ module mto_ddmtd #(
       wire [       2:0] rx_inc;
       wire [      47:0] phase;
       wire [      39:0] rate;
+
+      // Synchronize the Gray copies into the RX clock. They stay in this
+      // unit, so the bounds on the copies lie within one layout.
+      for (i = 0; i < CW; i = i + 1) begin : g_cnt_sync
+        mto_sync_bit u_rise_sync (
+            .clk(rx_clk[p]),
+            .rst(rx_rst[p]),
+            .d  (gray_rise[i]),
+            .q  (rx_gray_rise[CW*p+i])
+        );
+
+        mto_sync_bit u_fall_sync (
+            .clk(rx_clk[p]),
+            .rst(rx_rst[p]),
+            .d  (gray_fall[i]),
+            .q  (rx_gray_fall[CW*p+i])
+        );
+      end
 
       mto_ddmtd_deglitch #(
           .LOG2N (N),

@@ -11,8 +11,8 @@ module mto_rxts #(
     input  wire [             7:0] s_rx_ctrl,
     output wire [            63:0] m_rx_data,
     output wire [             7:0] m_rx_ctrl,
-    input  wire [ `MTO_CCNT_W-1:0] gray_rise,
-    input  wire [ `MTO_CCNT_W-1:0] gray_fall,
+    input  wire [ `MTO_CCNT_W-1:0] rx_gray_rise,
+    input  wire [ `MTO_CCNT_W-1:0] rx_gray_fall,
     input  wire                    clk,
     input  wire                    rst,
     output wire                    m_sfd_valid,
@@ -139,28 +139,9 @@ module mto_rxts #(
       .m_one_step_off(one_step_off)
   );
 
-  // Synchronize the Gray core-cycle counters bit by bit
-  wire [CNT_W-1:0] rise_sync;
-  wire [CNT_W-1:0] fall_sync;
-
-  genvar i;
-  generate
-    for (i = 0; i < CNT_W; i = i + 1) begin : g_cnt_sync
-      mto_sync_bit u_rise_sync (
-          .clk(rx_clk),
-          .rst(rx_rst),
-          .d  (gray_rise[i]),
-          .q  (rise_sync[i])
-      );
-
-      mto_sync_bit u_fall_sync (
-          .clk(rx_clk),
-          .rst(rx_rst),
-          .d  (gray_fall[i]),
-          .q  (fall_sync[i])
-      );
-    end
-  endgenerate
+  // Gray core-cycle counters, synchronized in mto_ddmtd
+  wire [CNT_W-1:0] rise_sync = rx_gray_rise;
+  wire [CNT_W-1:0] fall_sync = rx_gray_fall;
 
   // Take an SOF only when both crossings accept writes. A frame that starts
   // in the flush after an RX reset would otherwise lose its item but keep its

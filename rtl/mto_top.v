@@ -132,8 +132,8 @@ module mto_top #(
   wire                      exch_reseed;
 
   // DDMTD
-  wire [   `MTO_CCNT_W-1:0] gray_rise;
-  wire [   `MTO_CCNT_W-1:0] gray_fall;
+  wire [ `MTO_CCNT_W*P-1:0] rx_gray_rise;
+  wire [ `MTO_CCNT_W*P-1:0] rx_gray_fall;
   wire [             P-1:0] sfd_valid;
   wire [ `MTO_CCNT_W*P-1:0] sfd_cnt_rise;
   wire [ `MTO_CCNT_W*P-1:0] sfd_cnt_fall;
@@ -463,8 +463,9 @@ module mto_top #(
       .hclk          (hclk),
       .hrst          (hrst),
       .rx_clk        (rx_clk),
-      .gray_rise     (gray_rise),
-      .gray_fall     (gray_fall),
+      .rx_rst        (rx_rst),
+      .rx_gray_rise  (rx_gray_rise),
+      .rx_gray_fall  (rx_gray_fall),
       .s_sfd_valid   (sfd_valid),
       .s_sfd_cnt_rise(sfd_cnt_rise),
       .s_sfd_cnt_fall(sfd_cnt_fall),
@@ -513,8 +514,8 @@ module mto_top #(
           .s_rx_ctrl     (s_rx_ctrl[8*p+:8]),
           .m_rx_data     (m_rx_data[64*p+:64]),
           .m_rx_ctrl     (m_rx_ctrl[8*p+:8]),
-          .gray_rise     (gray_rise),
-          .gray_fall     (gray_fall),
+          .rx_gray_rise  (rx_gray_rise[`MTO_CCNT_W*p+:`MTO_CCNT_W]),
+          .rx_gray_fall  (rx_gray_fall[`MTO_CCNT_W*p+:`MTO_CCNT_W]),
           .clk           (clk),
           .rst           (rst),
           .m_sfd_valid   (sfd_valid[p]),

@@ -152,7 +152,7 @@ for {set b 0} {$b <= $num_ports} {incr b} {
 # the normal falling-edge check.
 set gray_window [expr {$clk_period / 8.0}]
 foreach copy {rise fall} {
-  set to [get_pins "*.u_rxts.*.u_${copy}_sync.sync_reg\[0\]*/D"]
+  set to [get_pins "u_ddmtd.*.u_${copy}_sync.sync_reg\[0\]*/D"]
   set_max_delay $gray_window -from [get_clocks clk] -to $to -comment "gray_$copy copy"
   set_min_delay $sampler_max -from [get_clocks clk] -to $to -comment "gray_$copy copy"
 }

@@ -92,8 +92,8 @@ close $channel
 say "setup WC total negative slack [figure $tns_text {tns max (-?[0-9.]+)} tns] ps"
 
 # Named bounds and the half-cycle path
-set rise_sync [get_pins {*.u_rxts.*.u_rise_sync.sync_reg[0]*/D}]
-set fall_sync [get_pins {*.u_rxts.*.u_fall_sync.sync_reg[0]*/D}]
+set rise_sync [get_pins {u_ddmtd.*.u_rise_sync.sync_reg[0]*/D}]
+set fall_sync [get_pins {u_ddmtd.*.u_fall_sync.sync_reg[0]*/D}]
 set sampler   [get_pins {u_ddmtd.u_sampler.*/D}]
 set gray_fall [get_pins {u_ddmtd.gray_fall*/D}]
 foreach corner {WC BC} {

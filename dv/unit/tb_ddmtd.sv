@@ -85,6 +85,12 @@ module tb_ddmtd;
   logic   [               5:0] gray_fall14;
   logic   [               5:0] gray_rise16;
   logic   [               5:0] gray_fall16;
+  wire    [         6*P10-1:0] d10_rx_rise;
+  wire    [         6*P10-1:0] d10_rx_fall;
+  wire    [         6*P14-1:0] d14_rx_rise;
+  wire    [         6*P14-1:0] d14_rx_fall;
+  wire    [         6*P16-1:0] d16_rx_rise;
+  wire    [         6*P16-1:0] d16_rx_fall;
 
   // Flat DUT buses
   wire    [           P10-1:0] d10_mts_valid;
@@ -142,8 +148,9 @@ module tb_ddmtd;
       .hclk          (hclk10),
       .hrst          (hrst10),
       .rx_clk        (rx_clk[P10-1:0]),
-      .gray_rise     (gray_rise10),
-      .gray_fall     (gray_fall10),
+      .rx_rst        ({P10{rst}}),
+      .rx_gray_rise  (d10_rx_rise),
+      .rx_gray_fall  (d10_rx_fall),
       .s_sfd_valid   (sfd_valid[P10-1:0]),
       .s_sfd_cnt_rise(d10_sfd_rise),
       .s_sfd_cnt_fall(d10_sfd_fall),
@@ -174,8 +181,9 @@ module tb_ddmtd;
       .hclk          (hclk14),
       .hrst          (hrst14),
       .rx_clk        (rx_clk[L16-1:P10]),
-      .gray_rise     (gray_rise14),
-      .gray_fall     (gray_fall14),
+      .rx_rst        ({P14{rst}}),
+      .rx_gray_rise  (d14_rx_rise),
+      .rx_gray_fall  (d14_rx_fall),
       .s_sfd_valid   (sfd_valid[L16-1:P10]),
       .s_sfd_cnt_rise(d14_sfd_rise),
       .s_sfd_cnt_fall(d14_sfd_fall),
@@ -206,8 +214,9 @@ module tb_ddmtd;
       .hclk          (hclk16),
       .hrst          (hrst16),
       .rx_clk        (rx_clk[LANES-1:L16]),
-      .gray_rise     (gray_rise16),
-      .gray_fall     (gray_fall16),
+      .rx_rst        ({P16{rst}}),
+      .rx_gray_rise  (d16_rx_rise),
+      .rx_gray_fall  (d16_rx_fall),
       .s_sfd_valid   (sfd_valid[LANES-1:L16]),
       .s_sfd_cnt_rise(d16_sfd_rise),
       .s_sfd_cnt_fall(d16_sfd_fall),
@@ -228,6 +237,14 @@ module tb_ddmtd;
       .in_range      (d16_in_range),
       .stopped       (d16_stopped)
   );
+
+  // Gray copies inside each DUT, ahead of their RX synchronizers
+  assign gray_rise10 = u_dut10.gray_rise;
+  assign gray_fall10 = u_dut10.gray_fall;
+  assign gray_rise14 = u_dut14.gray_rise;
+  assign gray_fall14 = u_dut14.gray_fall;
+  assign gray_rise16 = u_dut16.gray_rise;
+  assign gray_fall16 = u_dut16.gray_fall;
 
   // Map lanes to DUT ports
   genvar g;

@@ -64,6 +64,8 @@ module tb_rxts;
   wire  [             7:0] m_rx_ctrl;
   logic [ `MTO_CCNT_W-1:0] gray_rise;
   logic [ `MTO_CCNT_W-1:0] gray_fall;
+  wire  [ `MTO_CCNT_W-1:0] rx_gray_rise;
+  wire  [ `MTO_CCNT_W-1:0] rx_gray_fall;
   wire                     m_sfd_valid;
   wire  [ `MTO_CCNT_W-1:0] m_sfd_cnt_rise;
   wire  [ `MTO_CCNT_W-1:0] m_sfd_cnt_fall;
@@ -94,6 +96,23 @@ module tb_rxts;
     forever #(rx_half) rx_clk = ~rx_clk;
   end
 
+  // RX synchronizers of the Gray copies, as mto_ddmtd has them
+  for (genvar i = 0; i < `MTO_CCNT_W; i++) begin : g_cnt_sync
+    mto_sync_bit u_rise_sync (
+        .clk(rx_clk),
+        .rst(rx_rst),
+        .d  (gray_rise[i]),
+        .q  (rx_gray_rise[i])
+    );
+
+    mto_sync_bit u_fall_sync (
+        .clk(rx_clk),
+        .rst(rx_rst),
+        .d  (gray_fall[i]),
+        .q  (rx_gray_fall[i])
+    );
+  end
+
   mto_rxts #(
       .TS_FIFO_DEPTH(DEPTH)
   ) dut (
@@ -103,8 +122,8 @@ module tb_rxts;
       .s_rx_ctrl     (s_rx_ctrl),
       .m_rx_data     (m_rx_data),
       .m_rx_ctrl     (m_rx_ctrl),
-      .gray_rise     (gray_rise),
-      .gray_fall     (gray_fall),
+      .rx_gray_rise  (rx_gray_rise),
+      .rx_gray_fall  (rx_gray_fall),
       .clk           (clk),
       .rst           (rst),
       .m_sfd_valid   (m_sfd_valid),
