@@ -21,8 +21,6 @@ proc need {file} {
   return $file
 }
 
-suppress_msg 1111 1212
-
 # Read the slow and fast corners
 define_corners WC BC
 foreach {corner process} {WC SS BC FF} {
@@ -54,8 +52,7 @@ set area  0.0
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
   set type   [$master getType]
-  if {[$master isFiller] || [string match ENDCAP* $type] ||
-      $type in {CORE_SPACER CORE_WELLTAP CORE_ANTENNACELL}} {
+  if {[string match ENDCAP* $type] || $type in {CORE_SPACER CORE_WELLTAP CORE_ANTENNACELL}} {
     continue
   }
   incr cells
@@ -125,9 +122,21 @@ set antenna_nets [check_antennas -report_file $layout_dir/antenna.rpt]
 say "antenna $antenna_nets"
 
 # Routing violations left by the detailed router
-set channel [open [need $reports/5_route_drc.rpt]]
+# The report lists every violation and is empty when there is none. The
+# router's last count in its log must agree with it.
+set drc_file $reports/5_route_drc.rpt
+if {![file exists $drc_file]} {
+  error "layout-sta: $drc_file is missing"
+}
+set channel [open $drc_file]
 set drc [regexp -all -line {^\s*violation type:} [read $channel]]
 close $channel
+set channel [open [need $layout_dir/logs/asap7/$unit/base/5_2_route.log]]
+set counts [regexp -all -inline {Number of violations = (\d+)} [read $channel]]
+close $channel
+if {[llength $counts] == 0 || [lindex $counts end] != $drc} {
+  error "layout-sta: the router's last count does not match $drc_file"
+}
 say "drc $drc"
 
 # Detailed reports
