@@ -39,6 +39,9 @@ foreach {corner process} {WC SS BC FF} {
 puts "layout-sta: read $results/6_final.odb"
 read_db [need $results/6_final.odb]
 read_sdc [need $results/6_final.sdc]
+
+# Apply the unit fanout limit, also to runs whose constraints lacked it
+source $::env(MTO_ROOT)/syn/unit.sdc
 set_propagated_clock [all_clocks]
 foreach corner {WC BC} {
   read_spef -corner $corner [need $results/6_final.spef]
@@ -113,6 +116,10 @@ foreach {name delay pins} $bounds {
 }
 
 # Electrical checks over both corners
+if {![::tcl::mathfunc::finite [sta::max_fanout_check_limit]] ||
+    [sta::max_fanout_check_limit] > $max_fanout} {
+  error "layout-sta: no fanout limit"
+}
 say "max_slew [sta::max_slew_violation_count]"
 say "max_capacitance [sta::max_capacitance_violation_count]"
 say "max_fanout [sta::max_fanout_violation_count]"

@@ -30,6 +30,11 @@ set flop_out_max [expr {$clk_period - $flop_share}]
 set even_max     [expr {$clk_period - $even_share}]
 set flop_ports   {cfg_*}
 
+# Fanout limit
+# The ASAP7 libraries give none, so every unit sets its own.
+set max_fanout 32
+set_max_fanout $max_fanout [current_design]
+
 # Look up pins and stop when a pattern matches nothing
 proc mto_pins {pattern} {
   set pins [get_pins -quiet $pattern]
