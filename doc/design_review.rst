@@ -116,7 +116,9 @@ First review
      - minor
      - The macro count follows the record width, and layout runs at a reduced
        size.
-     - Open (``make synth``).
+     - Layout is run unit by unit (``make layout UNIT=<unit>``), and
+       ``make layout-report`` tabulates the runs. Only ``mto_servo`` has
+       been laid out. The other six units have not, so this stays open.
 
 Second review
 -------------
@@ -149,9 +151,11 @@ Second review
        including both clock insertions and the DDMTD sampler offset, to stay
        inside the merge window margin.
      - ``syn/mto.sdc`` bounds both copies. The maximum bound is met at the
-       slow corner (``make synth``). The minimum bound fails by 30 ps at the
-       fast corner before clock tree synthesis and needs hold repair in
-       layout, which has not been run. Open.
+       slow corner (``make synth``). The copies and the first flops of their
+       synchronizers are now both in ``mto_ddmtd``, whose unit constraints
+       carry both bounds, so one run checks them after hold repair
+       (``make layout UNIT=mto_ddmtd``). That run has not been made, so the
+       minimum bound is still unchecked after hold repair. Open.
    * - S3
      - A non-first IPv4 fragment of a UDP datagram can carry payload that
        looks like a one-step Sync, and the editor would damage it and write

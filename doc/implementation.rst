@@ -104,7 +104,9 @@ Gray copies to RX sync        min T/32, max T/8     The copies change after the
 The Gray pointers are those of every ``mto_async_fifo`` and the Gray counter
 is the RX cycle counter of ``mto_ddmtd_rxcnt``. The Gray copies are
 ``gray_rise`` and ``gray_fall``, bounded up to the first flop of their
-synchronizers in every ``mto_rxts``. Each bound has a ``-comment`` that names it in the OpenSTA reports.
+synchronizers. ``mto_ddmtd`` holds the copies and one pair of synchronizers
+for each port, and passes the synchronized counts (``rx_gray_rise``,
+``rx_gray_fall``) to the port's ``mto_rxts`` in the RX clock. Each bound has a ``-comment`` that names it in the OpenSTA reports.
 
 Every data port is timed against its own clock with 640 ps (T/4) of
 external delay on each side. The minimum delay is 50 ps on inputs and 0 ps
@@ -193,14 +195,165 @@ Top-level glue            2,160
 Total                     153,883
 ========================  =======
 
-Place and route is therefore run unit by unit, with ``NUM_PORTS`` = 1 and
-``TS_FIFO_DEPTH`` = 8 so that the per-port units are as small as they get.
-Every unit fits on its own, but no two of the three largest fit together.
-Each run uses ``syn/config.mk`` with ``DESIGN_NAME`` set to the unit and only
-the parameters that unit has, and an SDC that keeps the clocks, port budget
-and bounds of ``syn/mto.sdc`` for the ports of that unit. Start with
-``mto_tod``, because it holds the worst ``clk`` path and has one clock.
+Place and route is therefore run unit by unit, with ``NUM_PORTS`` = 1,
+``TS_FIFO_DEPTH`` = 8 and ``DDMTD_LOG2N`` = 14, so that the per-port units
+are as small as they get. The flow's own synthesis in the layout runs gives
+other sizes than this table. The synthesis step of ``make layout`` mapped
+``mto_exch`` to 47,166 cells with 9,187 flops, ``mto_servo`` to 22,303
+cells and ``mto_ddmtd`` to 13,846 cells.
 
-The Gray copies and the DDMTD samplers span ``mto_ddmtd`` and ``mto_rxts``,
-so their bounds become port budgets in the unit runs. They must be checked
-again on the assembled top level after clock tree synthesis.
+Unit layout
+-----------
+
+Running a unit
+~~~~~~~~~~~~~~
+
+You lay out one unit from RTL to a routed and extracted design, and check
+it, with::
+
+   make layout UNIT=mto_servo
+
+``make pnr`` is the same target. The target runs the ORFS flow up to its
+final report with ``syn/<unit>.mk`` and ``syn/<unit>.sdc``, and then
+``make layout-sta``, which reads the routed design with OpenSTA and writes
+the sign-off figures. On a shared machine you pin the run and set the number
+of threads, for example::
+
+   taskset -c 4-7 make layout UNIT=mto_servo NUM_CORES=4
+
+The ``mto_servo`` run stayed under 1 GB of memory up to global route. Run
+one layout at a time. ``make layout-report`` prints one table over every unit found below
+``build/layout`` and fails when a report, a section or a figure is missing
+or cannot be read.
+
+========================  ==============================================
+File                      Contents
+========================  ==============================================
+``syn/unit.mk``           Settings shared by every unit: PDK, corners,
+                          synthesis, floorplan and timing repair
+``syn/<unit>.mk``         Unit name and the parameters the unit has
+``syn/unit.sdc``          Clock periods, port budget and bound procedures
+``syn/<unit>.sdc``        Clocks, port classes and bounds of the unit
+``syn/layout_sta.tcl``    Sign-off timing and checks of a routed unit
+``syn/layout_report.py``  The table of ``make layout-report``
+========================  ==============================================
+
+==============  ================================================  ==================
+Unit            Parameters                                        Clocks
+==============  ================================================  ==================
+``mto_rxts``    ``TS_FIFO_DEPTH`` = 8                             ``clk``, ``rx_clk``
+``mto_txts``    ``TS_FIFO_DEPTH`` = 8                             ``clk``
+``mto_ddmtd``   ``NUM_PORTS`` = 1, ``DDMTD_LOG2N`` = 14           ``clk``, ``hclk``,
+                                                                  ``rx_clk``
+``mto_tod``     ``DDMTD_LOG2N`` = 14                              ``clk``
+``mto_regs``    ``NUM_PORTS`` = 1, ``DDMTD_LOG2N`` = 14,          ``clk``
+                ``TS_FIFO_DEPTH`` = 8
+``mto_servo``   ``NUM_PORTS`` = 1, ``DDMTD_LOG2N`` = 14           ``clk``
+``mto_exch``    ``NUM_PORTS`` = 1                                 ``clk``
+==============  ================================================  ==================
+
+Everything is written below ``build/layout/<unit>``. The ORFS results,
+reports and logs are in ``results``, ``reports`` and ``logs``. The sign-off
+step adds:
+
+=====================================  =====================================
+File                                   Contents
+=====================================  =====================================
+``signoff.txt``                        The figures that the table reads
+``setup_wc.rpt``, ``setup_bc.rpt``     Five worst setup paths of every
+                                       path group at each corner
+``hold_wc.rpt``, ``hold_bc.rpt``       Five worst hold and minimum-delay
+                                       paths of every path group
+``electrical.rpt``                     Slew, capacitance and fanout
+                                       violators
+``antenna.rpt``                        Antenna check of the routed nets
+``check.rpt``                          Unclocked or unconstrained points
+                                       (empty when clean)
+``commit.txt``                         Commit that the run was started on
+=====================================  =====================================
+
+Port budget
+~~~~~~~~~~~
+
+A unit run keeps the block's clocks and the bounds of every crossing that
+lies inside the unit, and times every other port against the clock of its
+domain. A port between two units is shared as follows. The time that the
+sender uses from its clock edge to its output port and the time that the
+receiver uses from its input port to the capturing flop add up to no more
+than the period less the wire allowance (W = T/10 = 256 ps). The allowance
+covers the wire between the units and the clock skew between them. Each side
+is constrained with the other side's share plus W as its external delay.
+
+=======================================  ============  ============  ====================
+Port class                               Sender share  Receiver      External delay,
+                                                       share         output / input
+=======================================  ============  ============  ====================
+``cfg_*``, from a configuration flop     512 ps (T/5)  1792 ps       2048 ps / 768 ps
+of ``mto_regs``
+Every other port between units           1152 ps       1152 ps       1408 ps / 1408 ps
+Wired straight to a block port           as the block  as the block  640 ps (T/4)
+=======================================  ============  ============  ====================
+
+The minimum input delay is 50 ps, one clock-to-Q, and a sender's outputs
+must not change earlier, so the minimum output delay between units is
+-50 ps. A port wired straight to a block port keeps the block's minimum
+delays (50 ps in, 0 ps out). A port that goes both to a block port and to
+another unit, such as ``tod_sec``, takes the budget between units, which is
+the tighter of the two. Because every sender of a ``cfg_*`` port is checked
+against its short share in the ``mto_regs`` run, the uneven split is
+verified on both sides.
+
+The Gray copies of the core cycle counter and the first flops of their RX
+synchronizers are both in ``mto_ddmtd``, and so are the DDMTD samplers and
+the clock ports that they sample. Every bound of the table in Constraints
+therefore lies inside one run. The synchronizers were moved because
+``mto_ddmtd`` and one ``mto_rxts`` together would be about 46,000 cells
+(13,846 and 32,443), twice ``mto_servo``, whose run took about 1.5 hours to
+reach detailed route on four shared cores. The move adds 24 flops to
+``mto_ddmtd`` for each port and removes them from ``mto_rxts``.
+
+Sign-off checks
+~~~~~~~~~~~~~~~
+
+``syn/layout_sta.tcl`` reads the final database of ORFS with the SPEF that
+OpenRCX extracted after detailed route, at the slow and the fast corner with
+propagated clocks. A unit is signed off when:
+
+- setup and hold slack is at least zero on every clock at both corners,
+- the minimum and maximum bounds of the Gray copies are met at both corners
+  after hold repair (``mto_ddmtd`` only),
+- the detailed router leaves no DRC violation,
+- no net fails the antenna check, and no pin exceeds its maximum slew,
+  capacitance or fanout, or each one is listed below with its reason.
+
+Cells, flops and area leave out fill, tap and antenna cells. Utilization
+is that area over the core area.
+
+Layout results
+~~~~~~~~~~~~~~
+
+No unit has completed detailed route yet, so there is no table of
+``make layout-report`` to give. The ``mto_servo`` run, started on commit
+``164f984``, had passed global route. The other six units have not been run.
+
+What the unit runs do not cover
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Note that a path between two units is covered only by the budgets of its
+two ports. The top-level glue (the ``link_up`` synchronizers and the gates
+between units, about 2,000 cells) is not laid out, and neither are the wires
+and buffers between the units, nor the clock tree from the block's clock
+ports to the units. The difference in clock insertion delay between two
+units is assumed to fit in the wire allowance together with the wire. The
+units are laid out at one port, ``DDMTD_LOG2N`` = 14 and ``TS_FIFO_DEPTH``
+= 8 only, so the register file macros of the deeper FIFOs are not placed in
+any run. The bounds of the Gray copies and the samplers include the clock
+insertion inside ``mto_ddmtd`` but not the top-level clock tree that feeds
+it, and must be checked again on an assembled top level.
+
+The input delays are referred to the ideal clock edge at the unit's clock
+port, while the unit's flops see the clock after the unit's own insertion
+delay. Hold repair therefore pads every path from an input port by about that
+delay, which is pessimistic because a real sender has a similar insertion
+delay. The ``mto_servo`` run inserted 2,916 hold buffers during clock tree
+synthesis, and its worst hold paths after global route start at input ports.
