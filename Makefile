@@ -133,8 +133,9 @@ layout:
 # Sign-off timing and checks of a finished unit
 layout-sta:
 	@echo "layout-sta: OpenROAD on $(UNIT), log in $(LAYOUT)/sta.log"
-	@LAYOUT_DIR=$(abspath $(LAYOUT)) UNIT=$(UNIT) MTO_ROOT=$(CURDIR) openroad -no_splash -exit syn/layout_sta.tcl \
-	  2>&1 | tee $(LAYOUT)/sta.log; test $${PIPESTATUS[0]} -eq 0
+	@LAYOUT_DIR=$(abspath $(LAYOUT)) UNIT=$(UNIT) MTO_ROOT=$(CURDIR) \
+	  openroad -no_splash -exit syn/layout_sta.tcl 2>&1 | tee $(LAYOUT)/sta.log; \
+	  test $${PIPESTATUS[0]} -eq 0
 
 pnr: layout
 

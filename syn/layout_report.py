@@ -73,6 +73,7 @@ def main():
         for index, clock in enumerate(CLOCKS.get(unit, ["clk"])):
             first = index == 0
             gray = unit in GRAY_UNITS and first
+            none = "n/a" if first else ""
             rows.append([
                 unit if first else "", commit_file.read_text().strip() if first else "",
                 f"{figures[('cells',)]:.0f}" if first else "",
@@ -82,8 +83,8 @@ def main():
                 clock,
                 f"{figures[('setup', 'WC', clock)]:.1f}", f"{figures[('setup', 'BC', clock)]:.1f}",
                 f"{figures[('hold', 'WC', clock)]:.1f}", f"{figures[('hold', 'BC', clock)]:.1f}",
-                f"{figures[('bound', 'gray_min')]:.1f}" if gray else "",
-                f"{figures[('bound', 'gray_max')]:.1f}" if gray else "",
+                f"{figures[('bound', 'gray_min')]:.1f}" if gray else none,
+                f"{figures[('bound', 'gray_max')]:.1f}" if gray else none,
             ] + [f"{figures[(name,)]:.0f}" if first else ""
                  for name in ["drc", "antenna", "max_slew", "max_capacitance", "max_fanout"]])
         missed = misses(unit, figures)
