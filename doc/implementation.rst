@@ -221,8 +221,8 @@ of threads, for example::
 
    taskset -c 4-7 make layout UNIT=mto_servo NUM_CORES=4
 
-The ``mto_servo`` run stayed under 1 GB of memory up to global route. Run
-one layout at a time. ``make layout-report`` prints one table over every unit found below
+The ``mto_servo`` run stayed under 1 GB of memory up to global route and
+used about 2.8 GB in detailed route. Run one layout at a time. ``make layout-report`` prints one table over every unit found below
 ``build/layout`` and fails when a report, a section or a figure is missing
 or cannot be read.
 
@@ -334,7 +334,8 @@ Layout results
 
 No unit has completed detailed route yet, so there is no table of
 ``make layout-report`` to give. The ``mto_servo`` run, started on commit
-``164f984``, had passed global route. The other six units have not been run.
+``164f984``, had passed global route and was in its first detailed route iteration. The
+other six units have not been run.
 
 What the unit runs do not cover
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
