@@ -22,7 +22,8 @@ TOP_TESTS  := $(shell cat dv/tests/ci_tests.txt dv/tests/long_tests.txt 2>/dev/n
 LONG_TESTS := $(shell cat dv/tests/long_tests.txt 2>/dev/null | grep -v '^\#' | awk '{print $$1}')
 LONG_UNITS := $(shell cat dv/tests/unit_subsets.txt 2>/dev/null | grep -v '^\#' | awk '{print $$1}')
 
-.PHONY: all lint test elab unit top long clean regs synth synth-flops mutants formal formal-ci cdc
+.PHONY: all lint test elab unit top long clean regs synth synth-flops mutants formal formal-ci cdc \
+        layout layout-sta layout-report pnr
 
 all: lint test elab
 
@@ -161,6 +162,34 @@ synth-flops:
 	  yosys -q -l $(BUILD)/synth/flops.log -c syn/unit_flops.tcl > /dev/null
 	@python3 syn/unit_flops.py $(BUILD)/synth/flops_stat.txt \
 	  | tee $(BUILD)/synth/unit_flops.txt; test $${PIPESTATUS[0]} -eq 0
+
+# Unit layout for ASAP7, outside CI, one unit a run
+UNIT   ?= mto_tod
+LAYOUT := $(BUILD)/layout/$(UNIT)
+
+layout:
+	@test -n "$(FLOW_HOME)" || { echo "layout: FLOW_HOME is not set"; exit 1; }
+	@test -f syn/$(UNIT).mk || { echo "layout: no syn/$(UNIT).mk"; exit 1; }
+	@mkdir -p $(LAYOUT)
+	@git rev-parse --short HEAD > $(LAYOUT)/commit.txt
+	@echo "layout: ORFS on $(UNIT) from synthesis to final report, log in $(LAYOUT)/orfs.log"
+	@TMPDIR=/tmp TERM=xterm $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/$(UNIT).mk \
+	  WORK_HOME=$(abspath $(LAYOUT)) finish > $(LAYOUT)/orfs.log 2>&1 \
+	  || { tail -30 $(LAYOUT)/orfs.log; exit 1; }
+	@$(MAKE) --no-print-directory layout-sta UNIT=$(UNIT)
+
+# Sign-off timing and checks of a finished unit
+layout-sta:
+	@echo "layout-sta: OpenROAD on $(UNIT), log in $(LAYOUT)/sta.log"
+	@LAYOUT_DIR=$(abspath $(LAYOUT)) UNIT=$(UNIT) MTO_ROOT=$(CURDIR) \
+	  openroad -no_splash -exit syn/layout_sta.tcl 2>&1 | tee $(LAYOUT)/sta.log; \
+	  test $${PIPESTATUS[0]} -eq 0
+
+pnr: layout
+
+# One table over every unit that was laid out
+layout-report:
+	@python3 syn/layout_report.py $(BUILD)/layout
 
 # Generated register files
 regs:

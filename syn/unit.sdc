@@ -1,0 +1,144 @@
+# Marettimo-PTP unit constraints
+
+# Times are in ps
+set clk_period  2560
+set ddmtd_log2n 14
+set hclk_period [expr {$clk_period / (1.0 - pow(2.0, -$ddmtd_log2n))}]
+
+# Port budget between units
+# The two sides of a port between units share the period after the wire
+# allowance, which also covers the clock skew between the units. Each side
+# constrains a port with the other side's share as its external delay.
+# A cfg_ port comes straight from a configuration flop of mto_regs, so its
+# sender keeps a short share and the receiver gets the rest. Every other
+# port is split evenly. The minimum delays promise and assume one external
+# clock-to-Q.
+set wire_allowance [expr {$clk_period / 10.0}]
+set flop_share     [expr {$clk_period / 5.0}]
+set even_share     [expr {($clk_period - $wire_allowance) / 2.0}]
+set in_min         50
+set out_min        [expr {-$in_min}]
+
+# A unit port wired straight to a block port keeps the block's own budget
+# of a quarter period outside the block
+set block_max     [expr {$clk_period / 4.0}]
+set block_out_min 0
+
+# External delays of the two port classes between units
+set flop_in_max  [expr {$wire_allowance + $flop_share}]
+set flop_out_max [expr {$clk_period - $flop_share}]
+set even_max     [expr {$clk_period - $even_share}]
+set flop_ports   {cfg_*}
+
+# Fanout limit
+# The ASAP7 libraries give none, so every unit sets its own.
+set max_fanout 32
+set_max_fanout $max_fanout [current_design]
+
+# Look up pins and stop when a pattern matches nothing
+proc mto_pins {pattern} {
+  set pins [get_pins -quiet $pattern]
+  if {[llength $pins] == 0} {
+    error "no pins match $pattern"
+  }
+  return $pins
+}
+
+# Look up ports and stop when a pattern matches nothing
+proc mto_ports {patterns} {
+  set ports {}
+  foreach pattern $patterns {
+    set matched [get_ports -quiet $pattern]
+    if {[llength $matched] == 0} {
+      error "no ports match $pattern"
+    }
+    set ports [concat $ports $matched]
+  }
+  return $ports
+}
+
+# Apply the port budget of one clock
+proc mto_budget {clock ports} {
+  global flop_in_max flop_out_max even_max in_min out_min flop_ports
+  set groups [dict create]
+  foreach port $ports {
+    set class even
+    foreach pattern $flop_ports {
+      if {[string match $pattern [get_full_name $port]]} {
+        set class flop
+      }
+    }
+    dict lappend groups "$class [get_property $port direction]" $port
+  }
+  dict for {key group} $groups {
+    lassign $key class direction
+    if {$direction eq "input"} {
+      set max [expr {$class eq "flop" ? $flop_in_max : $even_max}]
+      set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $group
+      set_input_delay -max $max -clock $clock $group
+      set_input_delay -min $in_min -clock $clock $group
+    } else {
+      set max [expr {$class eq "flop" ? $flop_out_max : $even_max}]
+      set_load 3.9 $group
+      set_output_delay -max $max -clock $clock $group
+      set_output_delay -min $out_min -clock $clock $group
+    }
+  }
+}
+
+# Apply the block budget to ports wired straight to block ports
+proc mto_block_budget {clock ports} {
+  global block_max in_min block_out_min
+  foreach port $ports {
+    if {[get_property $port direction] eq "input"} {
+      set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $port
+      set_input_delay -max $block_max -clock $clock $port
+      set_input_delay -min $in_min -clock $clock $port
+    } else {
+      set_load 3.9 $port
+      set_output_delay -max $block_max -clock $clock $port
+      set_output_delay -min $block_out_min -clock $clock $port
+    }
+  }
+}
+
+# Every data port that no other clock claims
+proc mto_other_ports {claimed} {
+  set names {}
+  foreach port $claimed {
+    lappend names [get_full_name $port]
+  }
+  set ports {}
+  foreach port [concat [all_inputs -no_clocks] [all_outputs]] {
+    if {[lsearch -exact $names [get_full_name $port]] < 0} {
+      lappend ports $port
+    }
+  }
+  return $ports
+}
+
+# Bound every crossing between two clocks
+# Every crossing goes through a wrapper of rtl/common or a Gray counter, so
+# only the data path is timed, within one destination period. A floor of
+# zero replaces the hold check. set_clock_groups is not used because it
+# would also remove the named bounds.
+proc mto_async {clocks} {
+  global clk_period
+  foreach from $clocks {
+    foreach to $clocks {
+      if {$from ne $to} {
+        set_max_delay $clk_period -ignore_clock_latency \
+          -from [get_clocks $from] -to [get_clocks $to] -comment "async $from to $to"
+        set_min_delay 0 -ignore_clock_latency \
+          -from [get_clocks $from] -to [get_clocks $to] -comment "async $from to $to"
+      }
+    }
+  }
+}
+
+# Bound the skew between the bits of a Gray pointer or counter
+proc mto_gray {from pattern name} {
+  global clk_period
+  set_max_delay $clk_period -ignore_clock_latency -from [get_clocks $from] \
+    -to [mto_pins $pattern] -comment $name
+}
