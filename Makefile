@@ -14,7 +14,7 @@ UNITS      := $(patsubst dv/unit/tb_%.sv,%,$(wildcard dv/unit/tb_*.sv))
 TOP_TESTS  := $(shell cat dv/tests/ci_tests.txt dv/tests/long_tests.txt 2>/dev/null | grep -v '^\#' | awk '{print $$1}')
 LONG_TESTS := $(shell cat dv/tests/long_tests.txt 2>/dev/null | grep -v '^\#' | awk '{print $$1}')
 
-.PHONY: all lint test elab unit top long clean regs synth mutants
+.PHONY: all lint test elab unit top long clean regs synth mutants coverage
 
 all: lint test elab
 
@@ -97,6 +97,51 @@ elab:
 	@mkdir -p $(BUILD)/elab
 	@TMPDIR=/tmp yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 	@bash syn/elab_check.sh $(BUILD)/elab/yosys.log
+
+# Coverage of the unit benches and CI top-level tests, outside CI
+COV_DIR    := $(BUILD)/cov
+COV_FLAGS  := --coverage-line --coverage-toggle --coverage-user -f dv/checkers/cov.f
+CI_TESTS   := $(shell grep -v '^\#' dv/tests/ci_tests.txt 2>/dev/null | awk '{print $$1}')
+COV_DATA   := $(CI_TESTS:%=$(COV_DIR)/top-%.dat) $(UNITS:%=$(COV_DIR)/unit-%.dat)
+SIM_SRCS   := $(shell cat $(RTL_F) rtl/*/*.f rtl/*.f 2>/dev/null | grep '\.v$$') $(wildcard rtl/*.vh) \
+              $(wildcard dv/tb/*.sv dv/tb/*.svh dv/model/*.sv dv/model/*.svh dv/checkers/*.sv)
+KNOWN_FAIL := $(shell grep -v '^\#' dv/tests/known_fail.txt 2>/dev/null | awk '{print $$1}')
+
+.PHONY: coverage
+coverage:
+	@$(MAKE) --no-print-directory -k $(COV_DATA) || true
+	@python3 scripts/cov_summary.py $(COV_DIR) $(COV_DATA)
+
+$(COV_DIR)/unit_%/sim: dv/unit/tb_%.sv $(SIM_SRCS)
+	@mkdir -p $(@D)
+	@echo "coverage: build unit $*"
+	@$(VERILATOR) $(VFLAGS) $(COV_FLAGS) --top-module tb_$* -Mdir $(@D) \
+	  -f $(RTL_F) -f $(DV_F) $$(test -f dv/unit/tb_$*.f && echo -f dv/unit/tb_$*.f) \
+	  dv/unit/tb_$*.sv -o sim > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; exit 1; }
+
+$(COV_DIR)/unit-%.dat: $(COV_DIR)/unit_%/sim
+	@echo "coverage: run unit $*"
+	@rm -f $@; $< $(RUNFLAGS) +verilator+coverage+file+$@ > $(COV_DIR)/unit-$*.log 2>&1; \
+	  rc=$$?; tail -1 $(COV_DIR)/unit-$*.log; \
+	  test $$rc -eq 0 && grep -q ' 0 failed' $(COV_DIR)/unit-$*.log || { rm -f $@; exit 1; }
+
+$(COV_DIR)/top_%/sim: $(SIM_SRCS)
+	@mkdir -p $(@D)
+	@echo "coverage: build top $*"
+	@$(VERILATOR) $(VFLAGS) $(COV_FLAGS) --output-groups 32 --top-module tb_top -Mdir $(@D) \
+	  $$(echo $* | tr '_' '\n' | sed -n 's/^P\([0-9]*\)$$/-GNUM_PORTS=\1/p;s/^N\([0-9]*\)$$/-GDDMTD_LOG2N=\1/p;s/^D\([0-9]*\)$$/-GTS_FIFO_DEPTH=\1/p') \
+	  -f $(RTL_F) -f $(DV_F) -f dv/tb/tb.f -o sim > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; exit 1; }
+
+# A known failure keeps its data, any other failure loses it
+.SECONDEXPANSION:
+$(COV_DIR)/top-%.dat: $(COV_DIR)/top_$$(shell grep -h '^$$* ' dv/tests/ci_tests.txt | awk '{print $$$$2}')/sim
+	@echo "coverage: run top $*"
+	@rm -f $@; $< $(RUNFLAGS) +TEST=$* $$(grep -h '^$* ' dv/tests/ci_tests.txt | cut -d' ' -f3-) \
+	  +verilator+coverage+file+$@ > $(COV_DIR)/top-$*.log 2>&1; \
+	  rc=$$?; tail -1 $(COV_DIR)/top-$*.log; \
+	  test $$rc -eq 0 && grep -q ' 0 failed' $(COV_DIR)/top-$*.log && exit 0; \
+	  if echo " $(KNOWN_FAIL) " | grep -q " $* " && test -f $@; then echo "coverage: top $* failed (known issue)"; \
+	  else echo "coverage: top $* FAILED"; rm -f $@; exit 1; fi
 
 # Mutation testing on copies under build/mutants
 mutants:
