@@ -100,7 +100,7 @@ elab:
 
 # Coverage of the unit benches and CI top-level tests, outside CI
 COV_DIR    := $(BUILD)/cov
-COV_FLAGS  := --coverage-line --coverage-toggle --coverage-user -f dv/checkers/cov.f
+COV_FLAGS  := --coverage-line --coverage-user -f dv/checkers/cov.f dv/coverage.vlt
 CI_TESTS   := $(shell grep -v '^\#' dv/tests/ci_tests.txt 2>/dev/null | awk '{print $$1}')
 COV_DATA   := $(CI_TESTS:%=$(COV_DIR)/top-%.dat) $(UNITS:%=$(COV_DIR)/unit-%.dat)
 SIM_SRCS   := $(shell cat $(RTL_F) rtl/*/*.f rtl/*.f 2>/dev/null | grep '\.v$$') $(wildcard rtl/*.vh) \
@@ -115,7 +115,7 @@ coverage:
 $(COV_DIR)/unit_%/sim: dv/unit/tb_%.sv $(SIM_SRCS)
 	@mkdir -p $(@D)
 	@echo "coverage: build unit $*"
-	@$(VERILATOR) $(VFLAGS) $(COV_FLAGS) --top-module tb_$* -Mdir $(@D) \
+	@$(VERILATOR) $(VFLAGS) $(COV_FLAGS) --coverage-toggle --top-module tb_$* -Mdir $(@D) \
 	  -f $(RTL_F) -f $(DV_F) $$(test -f dv/unit/tb_$*.f && echo -f dv/unit/tb_$*.f) \
 	  dv/unit/tb_$*.sv -o sim > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; exit 1; }
 

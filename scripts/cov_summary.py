@@ -42,7 +42,7 @@ def main():
     merged = os.path.join(out, "merged.dat")
     print(f"coverage: merging {len(data)} data files into {merged}")
     subprocess.run(["verilator_coverage", "--write", merged] + data, check=True)
-    subprocess.run(["verilator_coverage", "--annotate", os.path.join(out, "annotate"), merged],
+    subprocess.run(["verilator_coverage", "--annotate-min", "1", "--annotate", os.path.join(out, "annotate"), merged],
                    check=True, cwd=ROOT, stdout=subprocess.DEVNULL)
 
     # Read the exclusions: file, line, reason
@@ -100,12 +100,12 @@ def main():
     # Print the table
     def figure(unit, kind):
         if not total[unit, kind]:
-            return f"{'-':>18}"
+            return f"{'-':>21}"
         share = 100.0 * hit[unit, kind] / total[unit, kind]
         return f"{hit[unit, kind]:>7}/{total[unit, kind]:<6} {share:5.1f}%"
 
     units = sorted({unit for unit, _ in total})
-    print(f"{'unit':<8}" + "".join(f"{kind:>19}" for kind in KINDS.values()))
+    print(f"{'unit':<8}" + "".join(f"{kind:>22}" for kind in KINDS.values()))
     for unit in units + ["all"]:
         if unit == "all":
             for kind in KINDS.values():
