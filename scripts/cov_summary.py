@@ -55,10 +55,8 @@ def main():
                     fail("unreadable exclusion: " + text.strip())
                 excluded[(parts[0], parts[1])] = 0
 
-    # Count points per unit and kind
-    total = defaultdict(int)
-    hit = defaultdict(int)
-    missed_bins = []
+    # Sum the instances of each source point, as the annotated sources do
+    points = defaultdict(int)
     generated = {}
     with open(merged) as handle:
         for number, text in enumerate(handle, 1):
@@ -87,11 +85,19 @@ def main():
             unit = unit_of(kind, fields)
             if unit is None:
                 fail(f"no unit for line {number} of {merged}")
-            count = int(record.group(2))
-            total[unit, kind] += 1
-            hit[unit, kind] += count > 0
-            if kind == "bins" and count == 0:
-                missed_bins.append(fields["h"])
+            name = fields["h"] if kind == "bins" else ""
+            key = (unit, kind, fields["f"], fields["l"], fields.get("n"), fields.get("o"), name)
+            points[key] += int(record.group(2))
+
+    # Count points per unit and kind
+    total = defaultdict(int)
+    hit = defaultdict(int)
+    missed_bins = []
+    for (unit, kind, *_, name), count in points.items():
+        total[unit, kind] += 1
+        hit[unit, kind] += count > 0
+        if kind == "bins" and count == 0:
+            missed_bins.append(name)
 
     stale = [f"{name}:{line}" for (name, line), count in excluded.items() if count == 0]
     if stale:
