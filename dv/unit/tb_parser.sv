@@ -828,6 +828,27 @@ module tb_parser;
     end
     drain("back to back");
 
+    // Frames longer than 1 KiB, each followed by a short one
+    restart();
+    for (int lane = 0; lane < 8; lane += 4) begin
+      for (int encap = 0; encap < 3; encap++) begin
+        f = ptp_frame(encap, lane / 4, 4'h9);
+        f.extra = 1100 + 200 * encap;
+        send(f, plain_wire(lane), "long ptp frame");
+        send(ptp_frame(encap, 0, 4'h0), plain_wire(lane), "after a long frame");
+      end
+      f = ptp_frame(ENC_OTHER, 0, 4'h0);
+      f.payload_len = 1500;
+      send(f, plain_wire(lane), "long other frame");
+      f = ptp_frame(ENC_ETH, 2, 4'h0);
+      f.extra = 1400;
+      w = plain_wire(lane);
+      w.bad_fcs = 1'b1;
+      send(f, w, "long frame with bad fcs");
+      send(ptp_frame(ENC_IPV4, 1, 4'h8), plain_wire(lane), "after a long frame");
+    end
+    drain("long frames");
+
     // Random traffic
     restart();
     for (int i = 0; i < 3000; i++) begin
