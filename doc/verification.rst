@@ -1456,6 +1456,188 @@ Ports in the no-beat band              A port at d = -2^-N at N = 16, whose
                                        never be wrong without the flag.
 =====================================  =========================================
 
+Coverage
+--------
+
+``make coverage`` measures which parts of the RTL the tests reach. It runs
+outside CI, because the instrumented builds are slow. You run it with at
+most three jobs, for example ``taskset -c 2-7 make -j3 coverage``, and the
+Verilator builds share the same job slots.
+
+The target builds every unit testbench (``dv/unit/tb_*.sv``) and every build
+named in ``dv/tests/ci_tests.txt`` with coverage into ``build/cov``, runs
+each unit testbench and each CI top-level test with
+``+verilator+coverage+file``, and gives one data file per run. A run that
+fails loses its data file unless the test is listed in
+``dv/tests/known_fail.txt``. ``scripts/cov_summary.py`` then merges the files
+with ``verilator_coverage --write``, writes annotated sources to
+``build/cov/annotate`` and prints one row per unit. It fails when a data file
+is missing, when a line of the merged file cannot be read, or when an
+exclusion matches no point.
+
+==================  ===========================================================
+Kind                Points
+==================  ===========================================================
+line, branch        ``--coverage-line`` points of the hand-written RTL
+                    (``rtl/*.v``, ``rtl/*.vh`` and ``rtl/common``), without
+                    the generated register map. The summary shows line and
+                    branch (``v_line`` and ``v_branch``) points separately.
+toggle              ``--coverage-toggle`` points of the RTL, in the unit
+                    testbench builds only
+bins                Covergroup bins of the bound coverage modules
+                    (``dv/checkers/*_cov.sv``), grouped by the covergroup
+                    name ``cg_<group>_<name>``
+==================  ===========================================================
+
+The counts of every instance of a module are added up per source point, as
+in the annotated sources, so a point is hit when any instance reaches it. The
+elaboration-time constant functions of ``mto_crc_step`` are one example of
+why exclusions are needed (see below). The testbench itself is not instrumented.
+``dv/coverage.vlt`` turns coverage off for every file under ``dv``, which
+leaves the covergroups and the ``cover`` statements of the checkers in place
+and keeps the generated C++ of the top-level build within reach. The
+top-level builds leave out toggle coverage for the same reason. The unit
+testbenches drive every unit's ports on their own, so the toggle figures
+come from them.
+
+Covergroups
+~~~~~~~~~~~
+
+Each coverage module is bound to the module that sees the event, the way the
+checkers are, and samples in the cycle of the event. Every covergroup takes
+its values as arguments of ``sample()``, because a covergroup that reads
+module variables directly sees the variables of one instance only in
+Verilator 5.052. Bins of every instance of a covergroup add up to one bin in
+the data file.
+
+=====================  ====================  =================================
+Covergroup             Bound to, sampled at  Bins
+=====================  ====================  =================================
+``cg_parser_status``   ``mto_ptp_parser``,   Every status code, crossed with
+                       ``m_eof``             RX and TX
+``cg_parser_msg``      ``m_eof`` with OK     messageType (Sync, Delay_Req,
+                                             Follow_Up, Delay_Resp, other)
+                                             by encapsulation (Ethernet,
+                                             IPv4, IPv6), VLAN tags 0 to 2 by
+                                             encapsulation, encapsulation by
+                                             direction
+``cg_parser_sync``     ``m_eof`` of an OK    One-step and two-step, crossed
+                       Sync                  with RX and TX
+``cg_parser_lane``     ``m_sof``             Start lane 0 and 4, crossed with
+                                             RX and TX
+``cg_servo_arc``       ``mto_servo``, every  FREE to FLL, handover, holdover,
+                       state change          holdover exit, restart from PLL
+                                             and from HOLD, and FLL, PLL and
+                                             HOLD back to FREE
+``cg_servo_commit``    the servo update of   State at the update (FREE, FLL,
+                       an epoch with an      PLL, HOLD), reference loss
+                       applied commit        (holdover entry), switchover,
+                                             restart
+``cg_regs_commit``     ``mto_regs``, commit  Accepted, refused, applied,
+                       request and           applied with ``commit_handover``
+                       ``commit_applied``
+``cg_regs_refused``    refused request       The failing register of each
+                                             ranged field, ``RX_LAT`` and
+                                             ``TX_LAT`` of any port
+``cg_regs_irq``        ``mto_regs_irq``,     Each of the 16 ``IRQ_STATUS``
+                       each set source       sources and the four
+                                             ``IRQ_FIFO_STATUS`` kinds of any
+                                             port
+``cg_fifo_rec``        ``mto_rec_fifo``      Push into empty, pop of empty,
+                                             full, overflow, pop when full,
+                                             reset with entries (flush)
+``cg_exch_dreq``       ``mto_exch_dreq``     Delay_Resp answering the only
+                                             entry, the oldest of several, a
+                                             newer one (out of order),
+                                             Delay_Req overwrite, eviction,
+                                             expiry
+``cg_ddmtd_arrival``   ``mto_ddmtd_merge``,  Phase quarter at arrival: first
+                       item arrival          and last (falling copy), second
+                                             and third (rising copy), coarse
+``cg_ddmtd_fall``      merge cycle of a      Merged at ``cnt_fall``, at
+                       falling-copy item     ``cnt_fall`` + 1, or clamped,
+                                             crossed with the arrival quarter
+``cg_stamp_pstep``     ``mto_rxts`` and      Record kinds stamped with a
+                       ``mto_txts``, record  pending step not zero: RX Sync,
+                       to the exchange       Follow_Up, Delay_Resp, TX Sync
+                                             and Delay_Req
+=====================  ====================  =================================
+
+Exclusions
+~~~~~~~~~~
+
+``dv/tests/cov_exclude.txt`` lists the line and branch points that no test
+of this build can reach, one line each with the file, the line number and
+the reason. The summary leaves them out of the figures and counts them.
+
+=============================  ==================================================
+Point                          Reason
+=============================  ==================================================
+``mto_crc_step.v`` lines 15,   The bodies of ``crc_serial``, ``crc_masks`` and
+22, 23, 30, 37, 39, 46, 53     ``data_masks``. They are constant functions that
+and 55                         form the XOR masks of the localparams at
+                               elaboration and never run in simulation.
+``mto_exch_chan.v`` line 136,  The clamp of the FILTERED backlog at 3. RX and TX
+branch taken                   records of one port are at least 9 cycles apart,
+                               so at most one increment is ever held and the
+                               clamp is defensive.
+=============================  ==================================================
+
+Results
+~~~~~~~
+
+The figures below were measured on the RTL of commit ``6d3c2a7`` with the
+coverage modules, summary script and exclusions of this section, on a
+machine shared with other builds. Only four unit testbenches finished their
+instrumented build and run in that session: ``tb_fifo``, ``tb_parser``
+(before its long-frame case was added), ``tb_exch`` and ``tb_rxts``. The other
+unit testbenches and every top-level test have no coverage figures yet,
+because their instrumented builds and runs did not finish in the time
+available. You get the full table with ``make coverage`` on a quiet machine.
+The figures are the output of ``scripts/cov_summary.py`` for those four data
+files:
+
+========  ==================  ==================  ======================  ================
+Group     Line                Branch              Toggle                  Bins
+========  ==================  ==================  ======================  ================
+common    85/85 (100.0%)      144/144 (100.0%)    10966/13156 (83.4%)
+exch      67/67 (100.0%)      150/150 (100.0%)    23181/24404 (95.0%)     6/6 (100.0%)
+fifo                                                                      6/6 (100.0%)
+parser                                                                    58/79 (73.4%)
+rxts      26/26 (100.0%)      44/44 (100.0%)      3912/4032 (97.0%)
+stamp                                                                     3/5 (60.0%)
+all       178/178 (100.0%)    338/338 (100.0%)    38059/41592 (91.5%)     73/96 (76.0%)
+========  ==================  ==================  ======================  ================
+
+The ``exch`` row covers ``mto_exch_chan``, ``mto_exch_dreq`` and the other
+parts that ``tb_exch`` instantiates. The units ``ddmtd``, ``regs``, ``servo``,
+``tod``, ``txts`` and ``top`` have no row, and neither have the covergroups
+``cg_servo_*``, ``cg_regs_*`` and ``cg_ddmtd_*``, whose modules none of the
+four testbenches contains. The requirements' sign-off figure of 90% of the
+lines and branches of the whole RTL is therefore not yet measured.
+
+Open holes
+~~~~~~~~~~
+
+These bins were not hit by the four runs:
+
+=========================================  =====================================
+Bins                                       Reached by
+=========================================  =====================================
+Every ``cg_parser_*`` bin of TX, and the   ``tb_txts`` and the top-level tests,
+TX kinds of ``cg_stamp_pstep``             not yet measured
+IPv4 and IPv6 messages on RX               No test yet. ``tb_rxts`` builds
+(``x_encap_dir``)                          Ethernet frames only, and the
+                                           top-level master sends Ethernet
+                                           frames. A ``tb_rxts`` case with
+                                           IPv4 and IPv6 frames is needed.
+MALFORMED and one-step Sync on RX          ``tb_rxts`` sends neither. The
+                                           one-step lock tests send one-step
+                                           Syncs, but they are not yet
+                                           measured. MALFORMED on RX needs a
+                                           ``tb_rxts`` case.
+=========================================  =====================================
+
 Mutation testing
 ----------------
 
