@@ -44,6 +44,8 @@ module tb_rxts;
     int          keep;
     bit          skipped;
     bit          mts_coarse;
+    int          encap;
+    bit          one_step;
   } frame_t;
 
   typedef struct packed {
@@ -206,26 +208,50 @@ module tb_rxts;
       f = {f, 8'h08, 8'h00, 8'h45, 8'h00, 8'h00, 8'h2E, 8'h00, 8'h00, 8'h00, 8'h00, 8'h40, 8'h06};
       repeat (40) f.push_back(8'($urandom));
     end else begin
+      byte unsigned m[$];
+      logic [15:0] port;
       ptp_len = (fr.msg_type == `MTO_MSG_PDELAY_REQ || fr.msg_type == `MTO_MSG_DELAY_RESP) ?
           54 : 44;
-      f = {
-        f,
-        8'h88,
-        8'hF7,
+      m = {
         8'(fr.msg_type),
         8'h02,
         8'(ptp_len >> 8),
         8'(ptp_len),
         fr.domain,
         8'h00,
-        8'h02,
+        fr.one_step ? 8'h00 : 8'h02,
         8'h00
       };
-      repeat (8) f.push_back(8'($urandom));
-      repeat (4) f.push_back(8'h00);
-      repeat (10) f.push_back(8'($urandom));
-      f = {f, fr.seq[15:8], fr.seq[7:0], 8'h00, 8'h00};
-      repeat (ptp_len - 34) f.push_back(8'($urandom));
+      repeat (8) m.push_back(8'($urandom));
+      repeat (4) m.push_back(8'h00);
+      repeat (10) m.push_back(8'($urandom));
+      m = {m, fr.seq[15:8], fr.seq[7:0], 8'h00, 8'h00};
+      repeat (ptp_len - 34) m.push_back(8'($urandom));
+
+      // Wrap the message in IPv4 or IPv6 and UDP when asked
+      port = (fr.kind == K_GENERAL) ? 16'd320 : 16'd319;
+      if (fr.encap == 1) begin
+        f = {
+          f, 8'h08, 8'h00, 8'h45, 8'h00, 8'(ptp_len + 28 >> 8), 8'(ptp_len + 28),
+          8'h12, 8'h34, 8'h00, 8'h00, 8'h40, 8'h11, 8'h00, 8'h00,
+          8'd192, 8'd168, 8'd0, 8'd1, 8'd224, 8'd0, 8'd1, 8'd129
+        };
+      end else if (fr.encap == 2) begin
+        f = {f, 8'h86, 8'hDD, 8'h60, 8'h00, 8'h00, 8'h00, 8'(ptp_len + 8 >> 8), 8'(ptp_len + 8),
+             8'h11, 8'h40};
+        repeat (15) f.push_back(8'h00);
+        f.push_back(8'h01);
+        f = {f, 8'hFF, 8'h0E};
+        repeat (13) f.push_back(8'h00);
+        f.push_back(8'h81);
+      end else begin
+        f = {f, 8'h88, 8'hF7};
+      end
+      if (fr.encap != 0) begin
+        f = {f, 8'h01, 8'h3F, port[15:8], port[7:0], 8'(ptp_len + 8 >> 8), 8'(ptp_len + 8),
+             8'h00, 8'h00};
+      end
+      f = {f, m};
       if (fr.kind == K_RUNT) f = f[0:39];
     end
     while (fr.kind != K_RUNT && f.size() < 60 + pad) f.push_back(8'h00);
@@ -284,6 +310,8 @@ module tb_rxts;
     fr.term = 1'b1;
     fr.keep = -1;
     fr.skipped = 1'b0;
+    fr.encap = 0;
+    fr.one_step = 1'b0;
     if (r < 30) fr.kind = K_EVENT;
     else if (r < 45) begin
       fr.kind = K_EVENT;
@@ -568,13 +596,19 @@ module tb_rxts;
         longint ofs;
         check(
             pr[`MTO_PR_MSG_TYPE] == fr.msg_type && pr[`MTO_PR_DOMAIN] == fr.domain &&
-                  pr[`MTO_PR_SEQ_ID] == fr.seq && event_msg == (fr.kind == K_EVENT),
+                  pr[`MTO_PR_SEQ_ID] == fr.seq && event_msg == (fr.kind == K_EVENT) &&
+                  pr[`MTO_PR_ENCAP] == 2'(fr.encap) &&
+                  pr[12+`MTO_FLAG_TWO_STEP] == !fr.one_step,
             $sformatf(
-            "record type %0d seq %h, expected type %0d seq %h (frame %0d)",
+            "record type %0d seq %h encap %0d flags %h, expected type %0d seq %h encap %0d one-step %0d (frame %0d)",
             pr[`MTO_PR_MSG_TYPE],
             pr[`MTO_PR_SEQ_ID],
+            pr[`MTO_PR_ENCAP],
+            pr[`MTO_PR_FLAGS],
             fr.msg_type,
             fr.seq,
+            fr.encap,
+            fr.one_step,
             id
             ));
         check(lat_of_gen.exists(rec_cfg_gen), $sformatf(
@@ -802,6 +836,22 @@ module tb_rxts;
     run_until_idle();
     drain_host();
     check_counters("spread");
+
+    // IPv4 and IPv6 messages and one-step Syncs
+    $display("[%0d] IPv4, IPv6 and one-step Syncs", cyc);
+    first = frames.size();
+    for (int i = 0; i < 150; i++) begin : encap_frames
+      frame_t fr;
+      fr = random_frame();
+      fr.encap = i % 3;
+      fr.one_step = (fr.msg_type == `MTO_MSG_SYNC) && (i % 2 == 0);
+      add_frame(fr, 0);
+      add_idles(8 * $urandom_range(0, 4));
+    end
+    count_statuses(first);
+    run_until_idle();
+    drain_host();
+    check_counters("encapsulations");
 
     // RX reset in the middle of a long frame, once with its item queued and
     // once with the item inside the merge. Nothing of it survives or counts.
