@@ -1626,17 +1626,23 @@ Bins                                       Reached by
 =========================================  =====================================
 Every ``cg_parser_*`` bin of TX, and the   ``tb_txts`` and the top-level tests,
 TX kinds of ``cg_stamp_pstep``             not yet measured
-IPv4 and IPv6 messages on RX               No test yet. ``tb_rxts`` builds
-(``x_encap_dir``)                          Ethernet frames only, and the
-                                           top-level master sends Ethernet
-                                           frames. A ``tb_rxts`` case with
-                                           IPv4 and IPv6 frames is needed.
-MALFORMED and one-step Sync on RX          ``tb_rxts`` sends neither. The
-                                           one-step lock tests send one-step
-                                           Syncs, but they are not yet
-                                           measured. MALFORMED on RX needs a
-                                           ``tb_rxts`` case.
+IPv4 and IPv6 messages on RX               The ``tb_rxts`` case with IPv4 and
+(``x_encap_dir``) and one-step Syncs on    IPv6 UDP frames and one-step Syncs.
+RX (``x_step_dir``)                        The top-level master sends Ethernet
+                                           frames only.
+MALFORMED on RX                            No test yet. ``tb_rxts`` sends no
+                                           MALFORMED frame, because its frame
+                                           accounting has no such kind.
 =========================================  =====================================
+
+Two cases were added for holes that the first runs showed. ``tb_parser``
+sends frames longer than 1 KiB in each encapsulation, each followed by a
+short frame, which reaches the saturation of the parser's octet position.
+``tb_rxts`` sends 150 frames over Ethernet, IPv4 and IPv6 UDP, with every
+second Sync one-step, and checks the encapsulation and ``twoStepFlag`` of
+every record as well as the counters. Both pass (``tb_parser: 268790
+passed, 0 failed`` and ``tb_rxts: 60804 passed, 0 failed``) in builds
+without coverage.
 
 Mutation testing
 ----------------
