@@ -108,6 +108,7 @@ SIM_SRCS   := $(shell cat $(RTL_F) rtl/*/*.f rtl/*.f 2>/dev/null | grep '\.v$$')
 KNOWN_FAIL := $(shell grep -v '^\#' dv/tests/known_fail.txt 2>/dev/null | awk '{print $$1}')
 
 .PHONY: coverage
+.PRECIOUS: $(COV_DIR)/unit_%/sim $(COV_DIR)/top_%/sim
 coverage:
 	@$(MAKE) --no-print-directory -k $(COV_DATA) || true
 	@python3 scripts/cov_summary.py $(COV_DIR) $(COV_DATA)

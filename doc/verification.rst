@@ -1590,7 +1590,8 @@ The figures below were measured on the RTL of commit ``6d3c2a7`` with the
 coverage modules, summary script and exclusions of this section, on a
 machine shared with other builds. Only four unit testbenches finished their
 instrumented build and run in that session: ``tb_fifo``, ``tb_parser``
-(before its long-frame case was added), ``tb_exch`` and ``tb_rxts``. The other
+(before its long-frame case was added), ``tb_exch`` and ``tb_rxts`` (with its
+IPv4, IPv6 and one-step case, at commit ``ca19f7e``). The other
 unit testbenches and every top-level test have no coverage figures yet,
 because their instrumented builds and runs did not finish in the time
 available. You get the full table with ``make coverage`` on a quiet machine.
@@ -1603,10 +1604,10 @@ Group     Line                Branch              Toggle                  Bins
 common    85/85 (100.0%)      144/144 (100.0%)    10966/13156 (83.4%)
 exch      67/67 (100.0%)      150/150 (100.0%)    23181/24404 (95.0%)     6/6 (100.0%)
 fifo                                                                      6/6 (100.0%)
-parser                                                                    58/79 (73.4%)
-rxts      26/26 (100.0%)      44/44 (100.0%)      3912/4032 (97.0%)
+parser                                                                    61/79 (77.2%)
+rxts      26/26 (100.0%)      44/44 (100.0%)      3914/4032 (97.1%)
 stamp                                                                     3/5 (60.0%)
-all       178/178 (100.0%)    338/338 (100.0%)    38059/41592 (91.5%)     73/96 (76.0%)
+all       178/178 (100.0%)    338/338 (100.0%)    38061/41592 (91.5%)     76/96 (79.2%)
 ========  ==================  ==================  ======================  ================
 
 The ``exch`` row covers ``mto_exch_chan``, ``mto_exch_dreq`` and the other
@@ -1626,23 +1627,23 @@ Bins                                       Reached by
 =========================================  =====================================
 Every ``cg_parser_*`` bin of TX, and the   ``tb_txts`` and the top-level tests,
 TX kinds of ``cg_stamp_pstep``             not yet measured
-IPv4 and IPv6 messages on RX               The ``tb_rxts`` case with IPv4 and
-(``x_encap_dir``) and one-step Syncs on    IPv6 UDP frames and one-step Syncs.
-RX (``x_step_dir``)                        The top-level master sends Ethernet
-                                           frames only.
-MALFORMED on RX                            No test yet. ``tb_rxts`` sends no
+MALFORMED on RX (``x_status_dir``)         No test yet. ``tb_rxts`` sends no
                                            MALFORMED frame, because its frame
                                            accounting has no such kind.
 =========================================  =====================================
 
 Two cases were added for holes that the first runs showed. ``tb_parser``
 sends frames longer than 1 KiB in each encapsulation, each followed by a
-short frame, which reaches the saturation of the parser's octet position.
+short frame, which reaches the saturation of the parser's octet position in
+the parser's own testbench. In the merged figures ``tb_rxts`` already reaches
+it with its 1400-octet Sync.
 ``tb_rxts`` sends 150 frames over Ethernet, IPv4 and IPv6 UDP, with every
 second Sync one-step, and checks the encapsulation and ``twoStepFlag`` of
-every record as well as the counters. Both pass (``tb_parser: 268790
-passed, 0 failed`` and ``tb_rxts: 60804 passed, 0 failed``) in builds
-without coverage.
+every record as well as the counters. Its run above hits the RX bins of IPv4,
+IPv6 and one-step Syncs, which no earlier test reached, because the
+top-level master sends Ethernet frames only. Both pass (``tb_parser: 268790
+passed, 0 failed`` in a build without coverage, and ``tb_rxts: 60804 passed,
+0 failed`` with and without coverage).
 
 Mutation testing
 ----------------
