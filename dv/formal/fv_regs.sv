@@ -131,12 +131,12 @@ module fv_regs #(
       .cfg_gen           (),
       .commit_applied    (),
       .commit_handover   (),
-      .step_valid        (),
-      .step_sec          (),
-      .step_ns           (),
-      .step_frac         (),
-      .pstep_valid       (),
-      .pstep_add         (),
+      .m_step_valid      (),
+      .m_step_sec        (),
+      .m_step_ns         (),
+      .m_step_frac       (),
+      .m_pstep_valid     (),
+      .m_pstep_add       (),
       .irq               ()
   );
 

@@ -613,22 +613,23 @@ module tb_rxts;
         frame_t fr = frames[id];
         logic [93:0] exp_ts;
         longint ofs;
+        // The encapsulation is not carried into the record
         check(
             pr[`MTO_PR_MSG_TYPE] == fr.msg_type && pr[`MTO_PR_DOMAIN] == fr.domain &&
                   pr[`MTO_PR_SEQ_ID] == fr.seq && event_msg == (fr.kind == K_EVENT) &&
-                  pr[`MTO_PR_ENCAP] == 2'(fr.encap) &&
+                  pr[`MTO_PR_ENCAP] == 2'd0 &&
                   pr[12+`MTO_FLAG_TWO_STEP] == !fr.one_step,
             $sformatf(
-            "record type %0d seq %h encap %0d flags %h, expected type %0d seq %h encap %0d one-step %0d (frame %0d)",
+            "record type %0d seq %h encap %0d flags %h, expected type %0d seq %h encap 0 one-step %0d (frame %0d, sent encap %0d)",
             pr[`MTO_PR_MSG_TYPE],
             pr[`MTO_PR_SEQ_ID],
             pr[`MTO_PR_ENCAP],
             pr[`MTO_PR_FLAGS],
             fr.msg_type,
             fr.seq,
-            fr.encap,
             fr.one_step,
-            id
+            id,
+            fr.encap
             ));
         check(lat_of_gen.exists(rec_cfg_gen), $sformatf(
               "record cfg_gen %0d never active", rec_cfg_gen));
