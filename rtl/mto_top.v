@@ -123,12 +123,12 @@ module mto_top #(
 
   // Servo commands
   wire                      epoch;
-  wire                      m_slew_valid;
-  wire [              63:0] m_slew_add;
-  wire                      m_align_valid;
-  wire [              31:0] m_align_move;
-  wire                      m_trim_valid;
-  wire [   `MTO_TRIM_W-1:0] m_trim;
+  wire                      slew_valid;
+  wire [              63:0] slew_add;
+  wire                      align_valid;
+  wire [              31:0] align_move;
+  wire                      trim_valid;
+  wire [   `MTO_TRIM_W-1:0] trim;
   wire                      exch_reseed;
 
   // DDMTD
@@ -316,12 +316,12 @@ module mto_top #(
       .cfg_per_start_ns (cfg_per_start_ns),
       .cfg_per_period   (cfg_per_period),
       .cfg_per_width    (cfg_per_width),
-      .slew_valid       (m_slew_valid),
-      .slew_add         (m_slew_add),
-      .align_valid      (m_align_valid),
-      .align_move       (m_align_move),
-      .trim_valid       (m_trim_valid),
-      .trim             (m_trim),
+      .slew_valid       (slew_valid),
+      .slew_add         (slew_add),
+      .align_valid      (align_valid),
+      .align_move       (align_move),
+      .trim_valid       (trim_valid),
+      .trim             (trim),
       .step_valid       (step_valid),
       .step_sec         (step_sec),
       .step_ns          (step_ns),
@@ -387,12 +387,12 @@ module mto_top #(
       .tod_res           (tod_res),
       .ofs_valid         (ofs_valid),
       .ofs               (ofs),
-      .m_slew_valid      (m_slew_valid),
-      .m_slew_add        (m_slew_add),
-      .m_align_valid     (m_align_valid),
-      .m_align_move      (m_align_move),
-      .m_trim_valid      (m_trim_valid),
-      .m_trim            (m_trim),
+      .slew_valid        (slew_valid),
+      .slew_add          (slew_add),
+      .align_valid       (align_valid),
+      .align_move        (align_move),
+      .trim_valid        (trim_valid),
+      .trim              (trim),
       .exch_reseed       (exch_reseed),
       .m_ffw_valid       (m_ffw_valid),
       .m_ffw_ready       (m_ffw_ready),

@@ -8,9 +8,9 @@ module mto_servo_chk #(
     input logic        clk,
     input logic        rst,
     input logic        epoch,
-    input logic        m_slew_valid,
-    input logic        m_align_valid,
-    input logic        m_trim_valid,
+    input logic        slew_valid,
+    input logic        align_valid,
+    input logic        trim_valid,
     input logic        exch_reseed,
     input logic        m_ffw_valid,
     input logic        m_ffw_ready,
@@ -75,20 +75,20 @@ module mto_servo_chk #(
 
   // Commands leave only with the update, a fixed time after the epoch
   a_update_time :
-  assert property (m_trim_valid |-> $past(epoch, UPDATE_LAT));
+  assert property (trim_valid |-> $past(epoch, UPDATE_LAT));
   a_update_pulse :
-  assert property (m_trim_valid |=> !m_trim_valid);
+  assert property (trim_valid |=> !trim_valid);
   a_slew_with_update :
-  assert property (m_slew_valid |-> m_trim_valid);
+  assert property (slew_valid |-> trim_valid);
   a_align_with_update :
-  assert property (m_align_valid |-> m_trim_valid);
+  assert property (align_valid |-> trim_valid);
   a_reseed_with_update :
-  assert property (exch_reseed |-> m_trim_valid && (handover || hold_exit || restart));
+  assert property (exch_reseed |-> trim_valid && (handover || hold_exit || restart));
 
   // A switchover keeps the loops in PLL, or enters holdover when the new
   // reference is lost, and never re-seeds the exchange
   a_switchover_with_update :
-  assert property (sts_switchover |-> m_trim_valid && state_prev == ST_PLL && !exch_reseed &&
+  assert property (sts_switchover |-> trim_valid && state_prev == ST_PLL && !exch_reseed &&
                    (sts_servo_state == ST_PLL || sts_servo_state == ST_HOLD));
   a_switchover_pulse :
   assert property (sts_switchover |=> !sts_switchover);
@@ -105,7 +105,7 @@ module mto_servo_chk #(
 
   // The loops stay still in holdover, and the FFW obeys FFW_DMAX
   a_hold_quiet :
-  assert property (hold_now |-> !m_slew_valid && !m_align_valid);
+  assert property (hold_now |-> !slew_valid && !align_valid);
   a_hold_ffw_rate :
   assert property (hold_now |-> ffw_step_abs <= {9'd0, $past(cfg_ffw_dmax)});
   a_locked_in_pll :
@@ -118,8 +118,7 @@ module mto_servo_chk #(
   a_aligned_locked :
   assert property (sts_aligned |-> sts_locked);
   a_known :
-  assert property (!$isunknown(
-      {m_slew_valid, m_align_valid, m_trim_valid, exch_reseed, sts_switchover}));
+  assert property (!$isunknown({slew_valid, align_valid, trim_valid, exch_reseed, sts_switchover}));
 
 endmodule
 
@@ -149,9 +148,9 @@ bind mto_servo mto_servo_chk #(
     .clk            (clk),
     .rst            (rst),
     .epoch          (epoch),
-    .m_slew_valid   (m_slew_valid),
-    .m_align_valid  (m_align_valid),
-    .m_trim_valid   (m_trim_valid),
+    .slew_valid     (slew_valid),
+    .align_valid    (align_valid),
+    .trim_valid     (trim_valid),
     .exch_reseed    (exch_reseed),
     .m_ffw_valid    (m_ffw_valid),
     .m_ffw_ready    (m_ffw_ready),
