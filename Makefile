@@ -7,12 +7,14 @@ DV_F       := dv/dv.f
 VERILATOR  ?= verilator
 BUILD_JOBS ?= 2
 VFLAGS     := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-              --x-assign unique --x-initial unique -j $(BUILD_JOBS) \
+              --x-assign unique --x-initial unique -j $(BUILD_JOBS) --output-groups 0 \
               -CFLAGS -O1 +incdir+rtl +incdir+dv
 RUNFLAGS   := +verilator+rand+reset+2 +verilator+seed+1
 
 # Compile through ccache when it is installed, so a mutant build compiles
-# only the files its changed line reaches
+# only the files its changed line reaches. This needs one object per
+# generated file, because Verilator otherwise joins the files into one per
+# build job (--output-groups 0).
 OBJCACHE   ?= $(shell command -v ccache > /dev/null && echo ccache)
 export OBJCACHE
 TIMED      := bash scripts/timed.sh

@@ -1617,6 +1617,72 @@ M37    ``mto_ddmtd_tracker.v`` 177     Killed by the ``tb_ddmtd`` helper
                                        reset case of the short subset
 =====  ==============================  =======================================
 
+Continuous integration
+----------------------
+
+``.ci/run`` is the check that every change must pass before it lands. It
+installs tshark and ccache with apt when they are missing, checks that
+``make regs`` leaves the generated register files unchanged, and then runs
+the steps below one after the other. Each step prints its wall and CPU time
+(user plus system) when it ends, and so does every test target, build and
+mutant inside it (``scripts/timed.sh``). The run fails at the first failing
+step, except that the mutants still run after a failed ``make test``, so
+that one run reports both.
+
+==============  =====================  ==================
+Step            Command                Jobs at a time
+==============  =====================  ==================
+Lint            ``make lint``          1
+Structure       ``make elab``          1
+Tests           ``make test``          One per core
+Mutants         ``make mutants``       One per core
+Capture check   ``make pcap-check``    1
+==============  =====================  ==================
+
+The tests and the mutants run one after the other, so that on two cores
+neither takes a core from the other. ``make test`` starts the top-level
+builds of the CI list first, in the same pool as the test targets. Each
+top-level test waits on the lock of its build, so every configuration is
+built once, and the other cores run unit tests in the meantime. A unit
+testbench is built into ``build/unit_<name>/sim`` once, and a later run with
+other plusargs, or ``make pcap-check``, reuses that build. Every build that
+``make test`` or ``make mutants`` starts compiles with one job
+(``BUILD_JOBS=1``), because the pool already fills the cores.
+
+Every compile goes through ccache when it is installed. ``.ci/run`` keeps
+the cache in ``build/ccache``, so each CI run starts cold and takes nothing
+from an earlier one. The mutant snapshot then finds every object of the unit
+builds of ``make test``, and a mutant copy compiles only the one or two
+generated files that its changed line reaches.
+
+Unit subsets
+~~~~~~~~~~~~
+
+``dv/tests/unit_subsets.txt`` lists the unit testbenches that CI runs as a
+subset, with the plusargs that ``make test`` adds. ``make long`` runs the
+same units in full, along with the top-level runs of
+``dv/tests/long_tests.txt``. A subset keeps every kind of check of its full
+run.
+
+The ``tb_ddmtd`` subset (``+short``) ends after the stopped-clock check at
+cycle 455,000. It holds the N = 10 phases with held, swept and out-of-range
+offsets, the N = 14 range and detector results, the stopped and restarted RX
+clock, the long stop, the helper reset and the closing checks on seconds
+carries, false stops, Gray codes and merged timestamps. The full run adds
+the N = 14 phase error and timestamps, every N = 16 result and the N = 16
+detector sweep.
+
+==========================  ==========================  ==========================
+Left CI                     Now run by                  Result of the full run
+==========================  ==========================  ==========================
+@@DDMTD_ROW@@
+==========================  ==========================  ==========================
+
+Run times
+~~~~~~~~~
+
+@@RUNTIMES@@
+
 Reference model
 ---------------
 
