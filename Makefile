@@ -7,14 +7,14 @@ DV_F       := dv/dv.f
 VERILATOR  ?= verilator
 BUILD_JOBS ?= 2
 VFLAGS     := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-              --x-assign unique --x-initial unique -j $(BUILD_JOBS) --output-groups 0 \
+              --x-assign unique --x-initial unique -j $(BUILD_JOBS) \
               -CFLAGS -O1 +incdir+rtl +incdir+dv
 RUNFLAGS   := +verilator+rand+reset+2 +verilator+seed+1
 
 # Compile through ccache when it is installed, so a mutant build compiles
 # only the files its changed line reaches. This needs one object per
 # generated file, because Verilator otherwise joins the files into one per
-# build job (--output-groups 0).
+# build job (--output-groups 0 on the unit builds).
 OBJCACHE   ?= $(shell command -v ccache > /dev/null && echo ccache)
 export OBJCACHE
 TIMED      := bash scripts/timed.sh
@@ -60,7 +60,7 @@ $(BUILD)/unit_%/sim: $(UNIT_SOURCES)
 	@mkdir -p $(BUILD)/unit_$*
 	@echo "unit-$*: build"
 	@$(TIMED) "unit-$*: built in" --log $(BUILD)/unit_$*/build.log \
-	  $(VERILATOR) $(VFLAGS) --top-module tb_$* -Mdir $(BUILD)/unit_$* \
+	  $(VERILATOR) $(VFLAGS) --output-groups 0 --top-module tb_$* -Mdir $(BUILD)/unit_$* \
 	  -f $(RTL_F) -f $(DV_F) $$(test -f dv/unit/tb_$*.f && echo -f dv/unit/tb_$*.f) \
 	  dv/unit/tb_$*.sv -o sim \
 	  || { tail -30 $(BUILD)/unit_$*/build.log; exit 1; }
