@@ -1664,24 +1664,54 @@ same units in full, along with the top-level runs of
 ``dv/tests/long_tests.txt``. A subset keeps every kind of check of its full
 run.
 
-The ``tb_ddmtd`` subset (``+short``) ends after the stopped-clock check at
-cycle 455,000. It holds the N = 10 phases with held, swept and out-of-range
+The ``tb_ddmtd`` subset (``+short``) ends after the helper reset, near cycle
+510,000 (1.30 ms simulated and 61 checks, against 37.6 ms and 115 checks in
+full). It holds the N = 10 phases with held, swept and out-of-range
 offsets, the N = 14 range and detector results, the stopped and restarted RX
 clock, the long stop, the helper reset and the closing checks on seconds
 carries, false stops, Gray codes and merged timestamps. The full run adds
 the N = 14 phase error and timestamps, every N = 16 result and the N = 16
 detector sweep.
 
-==========================  ==========================  ==========================
-Left CI                     Now run by                  Result of the full run
-==========================  ==========================  ==========================
-@@DDMTD_ROW@@
-==========================  ==========================  ==========================
+=====================  ==============  ===========================================
+Left CI                Now run by      Result of the full run
+=====================  ==============  ===========================================
+``unit-ddmtd`` in      ``make long``   ``tb_ddmtd: 115 passed, 0 failed`` over
+full                                   37.6 ms simulated, on commit 179a1fd (16.0
+                                       min of CPU time)
+=====================  ==============  ===========================================
 
 Run times
 ~~~~~~~~~
 
-@@RUNTIMES@@
+The figures below come from ``env HOME=$(mktemp -d) CI=true taskset -c 0,1
+bash .ci/run`` in a fresh clone of commit 3b13fb4, while other work ran on
+the remaining cores. The run was stopped in the mutant step, because the
+mutant builds of that commit joined every generated file into one compile
+(Verilator groups the files by build job, and ``BUILD_JOBS=1`` gave one
+group), so every mutant copy compiled its whole unit again. Commit c1429dc
+builds the units with ``--output-groups 0``. The wall time of the whole run on two cores has
+therefore not been measured for the current commit, and the figure below
+adds the mutant step estimated from its CPU time.
+
+=======================  ==============  ==============  ==============
+Step                     Wall, 2 cores   CPU time        Measured
+=======================  ==============  ==============  ==============
+Lint                     24 s            24 s            yes
+Structure                12 s            14 s            yes
+Tests                    41.6 min        80.6 min        yes
+Mutants                  about 14 min    about 26 min    estimated
+Capture check            about 0.5 min   about 0.5 min   estimated
+Whole run                about 57 min                    estimated
+=======================  ==============  ==============  ==============
+
+Within the tests, the three top-level builds took 30.4 min of CPU time (9.3
+to 10.6 min each), the unit builds and runs 31.5 min and the 36 top-level
+runs 18.7 min. The largest unit builds are ``tb_servo`` (7.0 min),
+``tb_regs`` (4.5 min), ``tb_txts`` (4.3 min) and ``tb_exch`` (4.0 min), and
+the largest unit run is the random part of ``tb_exchm`` (5.5 min). On eight
+cores the test step is bounded by the top-level builds, about 11 min, and the
+estimate for the whole run is about 19 min.
 
 Reference model
 ---------------
