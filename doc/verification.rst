@@ -1700,9 +1700,9 @@ Step                     Wall, 2 cores   CPU time        Measured
 Lint                     24 s            24 s            yes
 Structure                12 s            14 s            yes
 Tests                    41.6 min        80.6 min        yes
-Mutants                  about 14 min    about 26 min    estimated
+Mutants                  about 12 min    about 23 min    estimated
 Capture check            about 0.5 min   about 0.5 min   estimated
-Whole run                about 57 min                    estimated
+Whole run                about 55 min                    estimated
 =======================  ==============  ==============  ==============
 
 Within the tests, the three top-level builds took 30.4 min of CPU time (9.3
@@ -1711,7 +1711,15 @@ runs 18.7 min. The largest unit builds are ``tb_servo`` (7.0 min),
 ``tb_regs`` (4.5 min), ``tb_txts`` (4.3 min) and ``tb_exch`` (4.0 min), and
 the largest unit run is the random part of ``tb_exchm`` (5.5 min). On eight
 cores the test step is bounded by the top-level builds, about 11 min, and the
-estimate for the whole run is about 19 min.
+estimate for the whole run is about 18 min.
+
+The mutant estimate rests on rows run with commit c1429dc on one core after
+their unit builds had filled the cache. A mutant build then took 15 s of CPU
+time for ``tb_exch`` (M02, against 236 s before), 74 s for ``tb_regs``
+(M05, against 263 s) and 19 s for ``tb_servo`` (M07, against 389 s). The
+DDMTD rows are bounded by their 50 s run, and the ``+short`` subset is
+already their shortest test, because M28 and M37 are caught only by the
+closing tally and the helper reset at its end.
 
 Reference model
 ---------------
