@@ -1850,7 +1850,7 @@ M37    ``mto_ddmtd_tracker.v`` 177     Killed by the ``tb_ddmtd`` helper
                                        reset case of the short subset
 =====  ==============================  =======================================
 
-=====  ==============================  =======  ====================================
+=====  ==============================  =======  =============================
 Row    Line                            Class    Result
 =====  ==============================  =======  ====================================
 M38    ``mto_txts.v`` 82               control  Killed by the ``a_slot_count``
@@ -1880,6 +1880,110 @@ M57    ``mto_regs.v`` 351              control  Not run
 Of the 50 live rows, 27 are killed, 5 proved equivalent and 1 waived, and 17
 rows of the fourth draw (M41 to M57) have not been run. M27 was run again on
 the present servo and still survives.
+=======
+Continuous integration
+----------------------
+
+``.ci/run`` is the check that every change must pass before it lands. It
+installs tshark and ccache with apt when they are missing, checks that
+``make regs`` leaves the generated register files unchanged, and then runs
+the steps below one after the other. Each step prints its wall and CPU time
+(user plus system) when it ends, and so does every test target, build and
+mutant inside it (``scripts/timed.sh``). The run fails at the first failing
+step, except that the mutants still run after a failed ``make test``, so
+that one run reports both.
+
+==============  =====================  ==================
+Step            Command                Jobs at a time
+==============  =====================  ==================
+Lint            ``make lint``          1
+Structure       ``make elab``          1
+Tests           ``make test``          One per core
+Mutants         ``make mutants``       One per core
+Capture check   ``make pcap-check``    1
+==============  =====================  ==================
+
+The tests and the mutants run one after the other, so that on two cores
+neither takes a core from the other. ``make test`` starts the top-level
+builds of the CI list first, in the same pool as the test targets. Each
+top-level test waits on the lock of its build, so every configuration is
+built once, and the other cores run unit tests in the meantime. A unit
+testbench is built into ``build/unit_<name>/sim`` once, and a later run with
+other plusargs, or ``make pcap-check``, reuses that build. Every build that
+``make test`` or ``make mutants`` starts compiles with one job
+(``BUILD_JOBS=1``), because the pool already fills the cores.
+
+Every compile goes through ccache when it is installed. ``.ci/run`` keeps
+the cache in ``build/ccache``, so each CI run starts cold and takes nothing
+from an earlier one. The mutant snapshot then finds every object of the unit
+builds of ``make test``, and a mutant copy compiles only the one or two
+generated files that its changed line reaches.
+
+Unit subsets
+~~~~~~~~~~~~
+
+``dv/tests/unit_subsets.txt`` lists the unit testbenches that CI runs as a
+subset, with the plusargs that ``make test`` adds. ``make long`` runs the
+same units in full, along with the top-level runs of
+``dv/tests/long_tests.txt``. A subset keeps every kind of check of its full
+run.
+
+The ``tb_ddmtd`` subset (``+short``) ends after the helper reset, near cycle
+510,000 (1.30 ms simulated and 61 checks, against 37.6 ms and 115 checks in
+full). It holds the N = 10 phases with held, swept and out-of-range
+offsets, the N = 14 range and detector results, the stopped and restarted RX
+clock, the long stop, the helper reset and the closing checks on seconds
+carries, false stops, Gray codes and merged timestamps. The full run adds
+the N = 14 phase error and timestamps, every N = 16 result and the N = 16
+detector sweep.
+
+=====================  ==============  ===========================================
+Left CI                Now run by      Result of the full run
+=====================  ==============  ===========================================
+``unit-ddmtd`` in      ``make long``   ``tb_ddmtd: 115 passed, 0 failed`` over
+full                                   37.6 ms simulated, on commit 179a1fd (16.0
+                                       min of CPU time)
+=====================  ==============  ===========================================
+
+Run times
+~~~~~~~~~
+
+The figures below come from ``env HOME=$(mktemp -d) CI=true taskset -c 0,1
+bash .ci/run`` in a fresh clone of commit 3b13fb4, while other work ran on
+the remaining cores. The run was stopped in the mutant step, because the
+mutant builds of that commit joined every generated file into one compile
+(Verilator groups the files by build job, and ``BUILD_JOBS=1`` gave one
+group), so every mutant copy compiled its whole unit again. Commit c1429dc
+builds the units with ``--output-groups 0``. The wall time of the whole run on two cores has
+therefore not been measured for the current commit, and the figure below
+adds the mutant step estimated from its CPU time.
+
+=======================  ==============  ==============  ==============
+Step                     Wall, 2 cores   CPU time        Measured
+=======================  ==============  ==============  ==============
+Lint                     24 s            24 s            yes
+Structure                12 s            14 s            yes
+Tests                    41.6 min        80.6 min        yes
+Mutants                  about 12 min    about 23 min    estimated
+Capture check            about 0.5 min   about 0.5 min   estimated
+Whole run                about 55 min                    estimated
+=======================  ==============  ==============  ==============
+
+Within the tests, the three top-level builds took 30.4 min of CPU time (9.3
+to 10.6 min each), the unit builds and runs 31.5 min and the 36 top-level
+runs 18.7 min. The largest unit builds are ``tb_servo`` (7.0 min),
+``tb_regs`` (4.5 min), ``tb_txts`` (4.3 min) and ``tb_exch`` (4.0 min), and
+the largest unit run is the random part of ``tb_exchm`` (5.5 min). On eight
+cores the test step is bounded by the top-level builds, about 11 min, and the
+estimate for the whole run is about 18 min.
+
+The mutant estimate rests on rows run with commit c1429dc on one core after
+their unit builds had filled the cache. A mutant build then took 15 s of CPU
+time for ``tb_exch`` (M02, against 236 s before), 74 s for ``tb_regs``
+(M05, against 263 s) and 19 s for ``tb_servo`` (M07, against 389 s). The
+DDMTD rows are bounded by their 50 s run, and the ``+short`` subset is
+already their shortest test, because M28 and M37 are caught only by the
+closing tally and the helper reset at its end.
 
 Reference model
 ---------------
