@@ -1731,8 +1731,12 @@ Column                Content
 Running mutants
 ~~~~~~~~~~~~~~~
 
-You run every row with ``make mutants``, or chosen rows with
-``python3 scripts/mutants.py run M03 M17``. The run works as follows:
+You run every row that has a result with ``make mutants``, or chosen rows
+with ``python3 scripts/mutants.py run M03 M17``. The rows of a new draw have
+an empty ``result`` until they are first run, and ``make mutants`` leaves
+them out and lists them, so a new row joins CI in the change that records
+its result. ``make mutants MUTANT_ARGS=--pending`` runs them too. The run
+works as follows:
 
 1. It copies ``rtl/``, ``dv/``, ``scripts/`` and ``Makefile`` into
    ``build/mutants/base``. Every mutant copy is made from this snapshot, so
@@ -1858,28 +1862,31 @@ M38    ``mto_txts.v`` 82               control  Killed by the ``a_slot_count``
 M39    ``mto_rxts.v`` 643              control  Killed by the ``RX_MALFORMED`` count
                                                 of the dense traffic case
 M40    ``mto_txts_edit.v`` 308         data     Survived, proved equivalent with SAT
-M41    ``mto_txts.v`` 232              control  Not run
-M42    ``mto_txts_edit.v`` 211         data     Not run
-M43    ``mto_txts_edit.v`` 223         data     Not run, no proof yet
-M44    ``mto_txts_edit.v`` 218         data     Not run
-M45    ``mto_txts.v`` 97               data     Not run
-M46    ``mto_rxts.v`` 515              data     Not run
-M47    ``mto_rxts.v`` 561              control  Not run
-M48    ``mto_txts.v`` 84               control  Not run
-M49    ``mto_rxts.v`` 377              data     Not run
-M50    ``mto_servo.v`` 512             data     Not run
-M51    ``mto_servo_add.v`` 36          data     Not run
-M52    ``mto_regs_decode.v`` 295       control  Not run
-M53    ``mto_exch_diff.v`` 115         data     Not run
-M54    ``mto_ptp_parser.v`` 311        control  Not run
-M55    ``mto_ddmtd_fdet.v`` 136        control  Not run
-M56    ``mto_regs_decode.v`` 252       control  Not run
-M57    ``mto_regs.v`` 351              control  Not run
+M41    ``mto_txts.v`` 232              control  Killed by a check of ``tb_txts``
+M42    ``mto_txts_edit.v`` 211         data     Killed by a check of ``tb_txts``
+M43    ``mto_txts_edit.v`` 223         data     Survived ``tb_txts``, no test or proof yet
+M44    ``mto_txts_edit.v`` 218         data     Killed by a check of ``tb_txts``
+M45    ``mto_txts.v`` 97               data     Killed by the ``a_slot_count`` assertion
+M46    ``mto_rxts.v`` 515              data     Killed by a check of ``tb_rxts``
+M47    ``mto_rxts.v`` 561              control  Killed by a check of ``tb_rxts``
+M48    ``mto_txts.v`` 84               control  Killed by the ``a_slot_count`` assertion
+M49    ``mto_rxts.v`` 377              data     Killed by a check of ``tb_rxts``
+M50    ``mto_servo.v`` 512             data     Survived ``tb_servo``, no test or proof yet
+M51    ``mto_servo_add.v`` 36          data     Survived ``tb_servo``, no test or proof yet
+M52    ``mto_regs_decode.v`` 295       control  Killed by a PSLVERR check of ``tb_regs``
+M53    ``mto_exch_diff.v`` 115         data     Killed by the reference channel of ``tb_exch``
+M54    ``mto_ptp_parser.v`` 311        control  Killed by the ``m_one_step`` check of ``tb_parser``
+M55    ``mto_ddmtd_fdet.v`` 136        control  Killed by the N = 10 held-lane check of ``tb_ddmtd``
+M56    ``mto_regs_decode.v`` 252       control  Killed by the ``a_rx_pop_not_empty`` assertion
+M57    ``mto_regs.v`` 351              control  Killed by the ``a_step_with_commit`` assertion
 =====  ==============================  =======  ====================================
 
-Of the 50 live rows, 27 are killed, 5 proved equivalent and 1 waived, and 17
-rows of the fourth draw (M41 to M57) have not been run. M27 was run again on
-the present servo and still survives.
+Of the 50 live rows, 41 are killed, 5 proved equivalent and 1 waived. M43,
+M50 and M51 survived their unit tests and have neither a new test nor a
+proof, so their ``result`` stays empty and ``make mutants`` leaves them out
+until they have one. M51 swaps the two saturation values of the servo's
+saturating adder, so ``tb_servo`` never drives that adder into saturation.
+M27 was run again on the present servo and still survives.
 =======
 Continuous integration
 ----------------------
@@ -1898,6 +1905,8 @@ Step            Command                Jobs at a time
 ==============  =====================  ==================
 Lint            ``make lint``          1
 Structure       ``make elab``          1
+Crossings       ``make cdc``           1
+Proofs          ``make formal-ci``     1
 Tests           ``make test``          One per core
 Mutants         ``make mutants``       One per core
 Capture check   ``make pcap-check``    1
@@ -1948,42 +1957,30 @@ full                                   37.6 ms simulated, on commit 179a1fd (16.
 Run times
 ~~~~~~~~~
 
-The figures below come from ``env HOME=$(mktemp -d) CI=true taskset -c 0,1
-bash .ci/run`` in a fresh clone of commit 3b13fb4, while other work ran on
-the remaining cores. The run was stopped in the mutant step, because the
-mutant builds of that commit joined every generated file into one compile
-(Verilator groups the files by build job, and ``BUILD_JOBS=1`` gave one
-group), so every mutant copy compiled its whole unit again. Commit c1429dc
-builds the units with ``--output-groups 0``. The wall time of the whole run on two cores has
-therefore not been measured for the current commit, and the figure below
-adds the mutant step estimated from its CPU time.
+The figures below come from two runs of commit 5066846 side by side, each in
+a fresh clone with an empty ``HOME``, started together on an otherwise idle
+machine: ``taskset -c 2-7`` (six cores) and ``taskset -c 0,1`` (two cores).
+Eight cores can only be faster than the six-core run.
 
-=======================  ==============  ==============  ==============
-Step                     Wall, 2 cores   CPU time        Measured
-=======================  ==============  ==============  ==============
-Lint                     24 s            24 s            yes
-Structure                12 s            14 s            yes
-Tests                    41.6 min        80.6 min        yes
-Mutants                  about 12 min    about 23 min    estimated
-Capture check            about 0.5 min   about 0.5 min   estimated
-Whole run                about 55 min                    estimated
-=======================  ==============  ==============  ==============
+=============  ===========  ===========  ==========
+Step           CPU time     Wall,        Wall,
+                            6 cores      2 cores
+=============  ===========  ===========  ==========
+Lint           22 s         22 s         22 s
+Structure      15 s         12 s         12 s
+Crossings      11.9 min     7.5 min      9.0 min
+Proofs         4.4 min      4.3 min      4.3 min
+Tests          77.5 min     13.3 min     TWO_TEST
+Mutants        30.6 min     6.5 min      TWO_MUT
+Capture check  3 s          4 s          TWO_PCAP
+Whole run                   32 min       TWO_ALL
+=============  ===========  ===========  ==========
 
-Within the tests, the three top-level builds took 30.4 min of CPU time (9.3
-to 10.6 min each), the unit builds and runs 31.5 min and the 36 top-level
-runs 18.7 min. The largest unit builds are ``tb_servo`` (7.0 min),
-``tb_regs`` (4.5 min), ``tb_txts`` (4.3 min) and ``tb_exch`` (4.0 min), and
-the largest unit run is the random part of ``tb_exchm`` (5.5 min). On eight
-cores the test step is bounded by the top-level builds, about 11 min, and the
-estimate for the whole run is about 18 min.
-
-The mutant estimate rests on rows run with commit c1429dc on one core after
-their unit builds had filled the cache. A mutant build then took 15 s of CPU
-time for ``tb_exch`` (M02, against 236 s before), 74 s for ``tb_regs``
-(M05, against 263 s) and 19 s for ``tb_servo`` (M07, against 389 s). The
-DDMTD rows are bounded by their 50 s run, and the ``+short`` subset is
-already their shortest test, because M28 and M37 are caught only by the
-closing tally and the helper reset at its end.
+The tests are bounded on many cores by the three top-level builds (about
+10 min of CPU time each), and the crossing check by the eight-port build,
+because ``make cdc`` reads the three builds one after the other. The 33
+mutant rows with a result took 30.6 min of CPU time, with two thirds of the
+compiled objects served from the cache.
 
 Reference model
 ---------------

@@ -55,28 +55,40 @@ checkers are SystemVerilog.
 | Folder | Contents |
 |---|---|
 | `rtl/` | RTL and `.f` file lists (`rtl/mto.f` is the whole design) |
-| `dv/` | unit testbenches (`dv/unit`), closed-loop testbench (`dv/tb`), reference model (`dv/model`), bound checkers (`dv/checkers`), macro models, test lists (`dv/tests`), mutant table |
+| `dv/` | unit testbenches (`dv/unit`), closed-loop testbench (`dv/tb`), reference model (`dv/model`), bound checkers and coverage groups (`dv/checkers`), proof harnesses (`dv/formal`), macro models, test lists (`dv/tests`), mutant table |
 | `doc/` | user guide, interface, register table, specification, verification, design review, implementation |
-| `syn/` | structural check, synthesis and timing scripts, SDC |
+| `syn/` | structural and crossing checks, synthesis, unit layout and timing scripts, SDCs |
 | `sw/` | C register header, generated from `doc/registers.csv` |
-| `scripts/` | register generator, mutant draw and runner |
+| `scripts/` | register generator, mutant draw and runner, step timer, coverage summary |
 
 ## Make targets
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the three shipped builds, then the Verible format and 100-column check on every hand-written file in `rtl/` |
-| `make test` | every unit testbench and the closed-loop CI tests (`dv/run_tests.sh`) |
+| `make test` | every unit testbench and the closed-loop CI tests (`dv/run_tests.sh`), with the units of `dv/tests/unit_subsets.txt` run as their subset |
 | `make elab` | Yosys reads the whole design and finds no latch, loop, undriven or multiply driven net |
+| `make cdc` | Yosys lists every clock-domain crossing of the three shipped builds by kind and fails on one that ends in no synchronizer or named bounded crossing |
+| `make formal-ci` | the SymbiYosys proofs that finish within minutes, with their covers and planted faults (`dv/formal`) |
+| `make formal` | every proof, outside CI |
 | `make unit-<name>` | one unit testbench, `dv/unit/tb_<name>.sv` |
 | `make top-<test>` | one closed-loop test from `dv/tests/ci_tests.txt` or `dv/tests/long_tests.txt` |
 | `make regs` | regenerates the register files from `doc/registers.csv` |
 | `make pcap-check` | writes the one-step frames of `unit-txts` to a pcap file and compares tshark's decode with the model |
-| `make mutants` | runs the mutants of `dv/mutants/mutants.csv` (30 whose line is still in the RTL) on copies under `build/mutants` |
-| `make long` | parameter-range and resolution runs of `dv/tests/long_tests.txt`, outside CI |
-| `make synth` | ORFS synthesis for ASAP7 and OpenSTA timing at both corners, outside CI |
+| `make mutants` | runs every mutant of `dv/mutants/mutants.csv` that has a result (47 live rows) on copies under `build/mutants`; `MUTANT_ARGS=--pending` adds the rows not yet run |
+| `make long` | parameter-range and resolution runs of `dv/tests/long_tests.txt` and the full runs of the units in `dv/tests/unit_subsets.txt`, outside CI |
+| `make coverage` | line, branch, toggle and covergroup coverage of the unit benches and CI tests, with a summary per unit, outside CI |
+| `make synth` | ORFS synthesis for ASAP7 with the units kept as hierarchy, and OpenSTA timing at both corners, outside CI |
+| `make synth-flops` | flop bits per unit from a coarse Yosys run of the default build, outside CI |
+| `make layout UNIT=<unit>` (`make pnr`) | ORFS place and route of one unit at one port, N = 14 and depth 8, then the sign-off timing and checks, outside CI |
+| `make layout-report` | one table over every unit that was laid out |
 
-`.ci/run` installs tshark if needed and checks that `make regs` leaves the generated register files unchanged. It then runs `make lint` and `make elab`, then `make test` and `make mutants` side by side, and last `make pcap-check`.
+`.ci/run` installs tshark and ccache if needed and checks that `make regs`
+leaves the generated register files unchanged. It then runs `make lint`,
+`make elab`, `make cdc`, `make formal-ci`, `make test` and then
+`make mutants`, each on every core, and last `make pcap-check`. The compiler
+cache is kept in the build folder, so every run starts cold and a mutant build
+recompiles only the files its changed line reaches.
 
 ## Measured results
 
@@ -85,11 +97,15 @@ closed-loop tests run with a 5 us fiber each way, 5 ps rms recovered-clock
 jitter and a Sync every 5.3 us, and score every record read after the aligned
 status is set. CI runs every `top-*` and `unit-*` target of the table that is
 not a `make long` run as a pass or fail check, and the figures of those rows
-come from the CI run on this release. The `make long` runs (marked L) ran to
-their end on commits 7f2f3f0 to cb2e27f of this release. The RTL changes after
-them move the address decode and the outlier gates into modules of their own
-(both proved equivalent with Yosys and eqy) and add resets to idle control
-flops. `make synth` (marked S) ran on commit dfea1a1. Its RTL differs from this release only by an alias wire removed from `mto_regs` and by comments.
+come from the CI run of commit 5066846. The `make long` runs (marked L) ran to
+their end on commits 7f2f3f0 to cb2e27f. The RTL changes after them were not
+run in `make long`. They move the address decode and the outlier gates into
+modules of their own, add resets to idle control flops, rename valid-qualified
+outputs and name literal widths (each proved equivalent with Yosys or eqy),
+move the Gray copy synchronizers from `mto_rxts` into `mto_ddmtd`, stage the
+RAM read data of `mto_sync_fifo`, and trim the parse result that `mto_rxts`
+carries to the fields its consumers read. `make synth` (marked S) ran on
+commit dfea1a1, before those changes.
 
 | Measurement | Target | Result | Make target |
 |---|---|---|---|
@@ -116,12 +132,20 @@ flops. `make synth` (marked S) ran on commit dfea1a1. Its RTL differs from this 
 | Delay_Req table, offset age and candidate channel against the reference model | bit-exact | 13,455 directed checks; 335 checks on 24 random streams of 100,000 cycles | `unit-exch`, `unit-exchm` |
 | Cells, default build (4 ports, N = 14, depth 16) (S) | | 452,024 cells, 66,459 um2 | `make synth` |
 | Worst setup slack at the slow corner: clk / hclk / rx_clk (S) | >= 0 | +634.3 ps / +63.6 ps / +51.6 ps | `make synth` |
-| Mutants: killed / proved equivalent / waived, of the 30 live rows | | 25 / 4 / 1, with 7 rows gone | `make mutants` |
-| CI wall time, 8 cores | 45 min | 42.2 min with an empty HOME, alongside long simulations and a synthesis run; all 46 test targets, 30 mutants and 2,547 pcap frames passing | `.ci/run` |
+| Mutants: killed / proved equivalent / waived, of the 50 live rows | at most 2 waived | 41 / 5 / 1, with 3 survivors of the fourth draw (M43, M50, M51) still open and 7 rows gone | `make mutants` |
+| Proofs by induction: record FIFO conservation and order, word synchronizer, active bank snapshot and APB completion | pass, each planted fault caught | all pass; every planted fault caught, those of the register block only by the induction step | `make formal-ci` |
+| Proofs by induction: async FIFO, one-step editor pass-through | pass | both pass | `make formal` |
+| Clock-domain crossings, three shipped builds | none outside a synchronizer or a named bounded crossing | 0 unlisted; a planted raw-pointer compare is caught | `make cdc` |
+| Line and branch coverage of the RTL | 90 % | 100 % of the lines and branches of `rtl/common`, `mto_exch*` and `mto_rxts` from their unit benches, with 2 listed exclusions; the other units and the top-level tests not yet measured | `make coverage` |
+| Flop bits, default build | | 86,188 (86,716 before the parse result trim) | `make synth-flops` |
+| Unit layout at one port, N = 14, depth 8 | setup and hold >= 0 at both corners, 0 DRC | not reached: `mto_servo` (22,303 cells) passed global route with no setup or hold violation and was stopped in detailed route; the other units not run | `make layout UNIT=<unit>`, `make layout-report` |
+| CI wall time, 8 cores | 45 min | 32 min on six cores (`taskset -c 2-7`), commit 5066846, empty HOME; all 46 test targets, 33 mutant rows (the 14 rows killed since were not in it), 3 proofs, 3 crossing checks and 2,547 pcap frames passing | `.ci/run` |
+| CI wall time, 2 cores | 100 min | TWO_ROW | `taskset -c 0,1 .ci/run` |
 
-Synthesis is before placement (ideal clocks, no wire load). Layout has not
-been run. At this size the block is to be placed and routed unit by unit with
-one port and a record FIFO depth of 8 (`doc/implementation.rst`).
+Synthesis is before placement (ideal clocks, no wire load). At this size the
+block is placed and routed unit by unit with one port and a record FIFO depth
+of 8, with a budget on every port between two units (`doc/implementation.rst`).
+No unit has completed layout yet.
 
 ## Known issues
 
@@ -133,10 +157,15 @@ Tests listed in `dv/tests/known_fail.txt` are expected to fail, and
 | `top-acq_p150_2step` fails (long list) | The FLL hands over at \|d\| < 2^-N/8, 122 ppm at N = 10, and the phase loop cannot pull in the rest. Offsets within the 20 ppm requirement lock. It was run again on this release and still fails. |
 | Alignment time and overshoot at N = 16 | Alignment moves the setpoint by at most `ALIGN_MAX` per epoch, and the unlock rule of the user guide keeps that at 5 ps with the testbench's gains, so a residue near half a cycle takes 256 epochs, 43 ms at N = 16. From +20 ppm both runs aligned about 64.8 ms after the enable. During the ramp the time loop's integrator takes up the ramp rate, and when the ramp ends it carries the phase past the target. The status lines of the -20 ppm runs at N = 16 show the residue passing zero by up to 56 ps, and in the measurement window that follows alignment the timestamps and periodic output are off the master by 15 to 21 ps on average, within the targets. Feeding the alignment rate forward into the FFW would remove both and allow a faster `ALIGN_MAX`. |
 | Ports in the no-beat band | A port whose frequency is within about 2^-N/4 of the helper clock (d near -2^-N) has no beat, so its records are flagged coarse. |
-| Gray copy minimum delay | The SDC bound on the Gray counter copies fails by 29.8 ps at the fast corner before clock tree synthesis (`make synth`). It needs hold repair in layout, which has not been run. |
+| Gray copy minimum delay | The SDC bound on the Gray counter copies fails by 29.8 ps at the fast corner before clock tree synthesis (`make synth`). The copies and the first flops of their RX synchronizers now sit in `mto_ddmtd`, so the bound lies inside one unit run, but `make layout UNIT=mto_ddmtd` has not been run to show it met after hold repair. |
 | Reconfiguration tests at the top level | Except for `top-reconfig_ffw_limit`, the `top-reconfig_*` tests keep `FFW_DMAX` at 7.6 ppm per epoch, far above the largest change they see (0.57 ppm), so their per-epoch FFW limit check can hardly fail. The exact match of every phase-locked FFW with the reference model is the binding check. `top-reconfig_ffw_limit` commits 0.179 ppm per epoch, and the FFW is held at that limit in 22 locked epochs, each equal to the reference model. `top-reconfig_tx_lat` changes the plant's TX PHY before the commit, and lock is lost while the time loop takes that up, so lock is watched only from the commit on. |
 | Switchover range | An offset difference beyond about 2.1 s between the two references saturates the pending step of a switchover. Firmware steps the TOD for such differences. |
-| Not run | Place and route, coverage collection and formal proofs (no make target exists for them). `top-linerate_p8_n16_d64` (from +20 ppm at P = 8, N = 16) was stopped at 11 ms of its 90 ms, because an 8-port N = 16 run simulates about 6 us per second (`top-lock_p20_2step_p8_n16_d64` took 3 h 9 min), and `top-linerate_m20_p8_n16_d64` covers the same corner from -20 ppm. |
-| Macro read data | `mto_sync_fifo` relies on the fakeregfile read data holding while the read enable is low. The Liberty file does not say so. |
-| Size | The synthesis of this release gave 452,024 cells for the default build, far above the 40,000-cell guidance for one layout run. |
-| RTL review items left open | Several valid-qualified outputs (for example in `mto_servo`, `mto_exch` and `mto_ddmtd_fdet`) lack the `m_` bus prefix. Some widths are still literals (tag width 4, header offset 11, tracker widths 48 and 40). The async FIFO keeps its memory as a flop array outside the RAM wrapper. Four paths put a wide compare or negation in front of a wide add in one cycle (`mto_ddmtd_merge` seconds carry, `mto_tod_pulse` half carry, the servo clamps, the tracker's two chained adds); they meet timing with the margins above. |
+| Not run | `top-linerate_p8_n16_d64` (from +20 ppm at P = 8, N = 16) was stopped at 11 ms of its 90 ms, because an 8-port N = 16 run simulates about 6 us per second (`top-lock_p20_2step_p8_n16_d64` took 3 h 9 min), and `top-linerate_m20_p8_n16_d64` covers the same corner from -20 ppm. |
+| Size | The last synthesis gave 452,024 cells for the default build, far above the 40,000-cell guidance for one layout run. At one port the flow's synthesis gave 47,166 cells for `mto_exch`, 22,303 for `mto_servo` and 13,846 for `mto_ddmtd`, so `mto_exch` is itself above that guidance. |
+| Layout | No unit has completed place and route. `mto_servo` was stopped in detailed route; its sign-off step and its DRC, antenna and electrical checks have only run on the globally routed database. The top-level glue, the wires between units and the top-level clock tree are covered only by the port budgets. |
+| `make synth` with the unit hierarchy | The target now keeps the units as hierarchy and prints a table per unit, and its SDC and timing script find pins through the unit boundaries. It has not completed a run since that change, so there is no per-unit cell and area table yet (`make synth-flops` gives flop bits per unit). |
+| Open mutants | M43 (an editor flag reset high), M50 (a servo slew register reset value) and M51 (the two saturation values of the servo's saturating adder swapped) survived their unit tests and have neither a new test nor a proof. Their result stays empty, so `make mutants` leaves them out until they have one (`MUTANT_ARGS=--pending` runs them). M51 shows that `tb_servo` never drives that adder into saturation. |
+| TOD proofs | The proof of the TOD advance (`tod`) times out at its 1,800 s limit at depth 10, its planted fault passed the base case, and the proof of the TOD delay line (`tod_delay`) has not finished. The advance is checked in simulation by the bound assertion `a_advance`. The one-step editor proof takes the edited lanes from the editor itself, and "only data octets are edited" is not proved. |
+| Crossing check | `make cdc` works on word-level cells, so a crossing into one bit of an arithmetic cell is listed for every bit it drives. Data input ports are not tied to a clock, because Yosys does not read the SDC, so only reset inputs count as sources. Whether the bounded delays hold is left to timing. |
+| Coverage | `make coverage` has not run end to end. The benches of the DDMTD, register, servo, TOD and TX units and every closed-loop test have no coverage data yet, so the servo, register and merge covergroups have not been sampled. No test sends a MALFORMED frame on RX. |
+| RTL review items left open | The valid-qualified TOD commands of `mto_servo` (`slew_valid`, `align_valid`, `trim_valid` and their data) still lack the `m_` bus prefix. Four paths put a wide compare or negation in front of a wide add in one cycle and are not pipelined. Synthesized alone and timed without wires, the `mto_ddmtd_merge` seconds carry has 1,316.5 ps of slack, the `mto_tod_pulse` half carry 1,731.0 ps and the tracker's two chained adds 892.7 ps, and the servo clamps sit in a unit whose worst path had 634.3 ps in the last whole-design synthesis. None of these margins has been seen after layout. |
