@@ -1960,7 +1960,11 @@ Run times
 The figures below come from two runs of commit 5066846 side by side, each in
 a fresh clone with an empty ``HOME``, started together on an otherwise idle
 machine: ``taskset -c 2-7`` (six cores) and ``taskset -c 0,1`` (two cores).
-Eight cores can only be faster than the six-core run.
+After the six-core run ended, a mutant run used cores 2 to 7 for about 12
+minutes of the two-core run's tests. Eight cores can only be faster than the
+six-core run. The two-core mutant step had not ended when this table was
+written. The 14 rows that were killed after that commit add about 10 min of
+CPU time to the mutant step.
 
 =============  ===========  ===========  ==========
 Step           CPU time     Wall,        Wall,
@@ -1970,10 +1974,11 @@ Lint           22 s         22 s         22 s
 Structure      15 s         12 s         12 s
 Crossings      11.9 min     7.5 min      9.0 min
 Proofs         4.4 min      4.3 min      4.3 min
-Tests          77.5 min     13.3 min     TWO_TEST
-Mutants        30.6 min     6.5 min      TWO_MUT
-Capture check  3 s          4 s          TWO_PCAP
-Whole run                   32 min       TWO_ALL
+Tests          77.5 min     13.3 min     40.9 min
+Mutants        30.6 min     6.5 min      not ended
+Capture check  3 s          4 s          not ended
+Whole run                   32 min       about 70 min,
+                                         estimated
 =============  ===========  ===========  ==========
 
 The tests are bounded on many cores by the three top-level builds (about

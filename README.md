@@ -140,7 +140,7 @@ commit dfea1a1, before those changes.
 | Flop bits, default build | | 86,188 (86,716 before the parse result trim) | `make synth-flops` |
 | Unit layout at one port, N = 14, depth 8 | setup and hold >= 0 at both corners, 0 DRC | not reached: `mto_servo` (22,303 cells) passed global route with no setup or hold violation and was stopped in detailed route; the other units not run | `make layout UNIT=<unit>`, `make layout-report` |
 | CI wall time, 8 cores | 45 min | 32 min on six cores (`taskset -c 2-7`), commit 5066846, empty HOME; all 46 test targets, 33 mutant rows (the 14 rows killed since were not in it), 3 proofs, 3 crossing checks and 2,547 pcap frames passing | `.ci/run` |
-| CI wall time, 2 cores | 100 min | TWO_ROW | `taskset -c 0,1 .ci/run` |
+| CI wall time, 2 cores | 100 min | 54.8 min from the start to the end of the tests on commit 5066846 (`taskset -c 0,1`, empty HOME, beside the six-core run); the mutant step (30.6 min of CPU time) had not ended when these figures were written, so the whole run is estimated at about 70 min and not yet measured | `taskset -c 0,1 .ci/run` |
 
 Synthesis is before placement (ideal clocks, no wire load). At this size the
 block is placed and routed unit by unit with one port and a record FIFO depth
