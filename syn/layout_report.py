@@ -8,7 +8,7 @@ import sys
 UNITS = ["mto_rxts", "mto_txts", "mto_ddmtd", "mto_tod", "mto_regs", "mto_servo", "mto_exch"]
 CLOCKS = {"mto_rxts": ["clk", "rx_clk"], "mto_ddmtd": ["clk", "hclk", "rx_clk"]}
 GRAY_UNITS = ["mto_ddmtd"]
-COUNTS = ["cells", "flops", "drc", "antenna", "max_slew", "max_capacitance", "max_fanout"]
+COUNTS = ["cells", "flops", "hold_buffers", "drc", "antenna", "max_slew", "max_capacitance", "max_fanout"]
 FIGURES = ["area", "utilization"]
 
 
@@ -33,6 +33,7 @@ def read_signoff(unit, path):
     for clock in CLOCKS.get(unit, ["clk"]):
         for check in ["setup", "hold"]:
             keys += [(check, corner, clock) for corner in ["WC", "BC"]]
+        keys += [("insertion", bound, clock) for bound in ["min", "max"]]
     if unit in GRAY_UNITS:
         keys += [("bound", "gray_min"), ("bound", "gray_max")]
     for key in keys:
@@ -61,8 +62,8 @@ def main():
     print(f"layout-report: {len(units)} units under {root}: {' '.join(units)}")
 
     header = ["Unit", "Commit", "Cells", "Flops", "Area um2", "Util %", "Clock",
-              "Setup WC", "Setup BC", "Hold WC", "Hold BC", "Gray min", "Gray max",
-              "DRC", "Antenna", "Slew", "Cap", "Fanout"]
+              "Insertion", "Setup WC", "Setup BC", "Hold WC", "Hold BC", "Gray min",
+              "Gray max", "Hold buf", "DRC", "Antenna", "Slew", "Cap", "Fanout"]
     rows = []
     verdicts = []
     for unit in units:
@@ -81,12 +82,14 @@ def main():
                 f"{figures[('area',)]:.1f}" if first else "",
                 f"{figures[('utilization',)]:.1f}" if first else "",
                 clock,
+                f"{figures[('insertion', 'min', clock)]:.0f}-"
+                f"{figures[('insertion', 'max', clock)]:.0f}",
                 f"{figures[('setup', 'WC', clock)]:.1f}", f"{figures[('setup', 'BC', clock)]:.1f}",
                 f"{figures[('hold', 'WC', clock)]:.1f}", f"{figures[('hold', 'BC', clock)]:.1f}",
                 f"{figures[('bound', 'gray_min')]:.1f}" if gray else none,
                 f"{figures[('bound', 'gray_max')]:.1f}" if gray else none,
             ] + [f"{figures[(name,)]:.0f}" if first else ""
-                 for name in ["drc", "antenna", "max_slew", "max_capacitance", "max_fanout"]])
+                 for name in ["hold_buffers", "drc", "antenna", "max_slew", "max_capacitance", "max_fanout"]])
         missed = misses(unit, figures)
         verdicts.append(f"{unit}: " + ("signed off" if not missed else "misses " + ", ".join(missed)))
 

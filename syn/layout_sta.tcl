@@ -95,6 +95,24 @@ foreach corner {WC BC} {
   }
 }
 
+# Clock insertion delay over the flops of each clock and both corners
+foreach clock [lsort $clocks] {
+  set pins [all_registers -clock $clock -clock_pins]
+  if {[llength $pins] == 0} {
+    error "layout-sta: no flop of $clock"
+  }
+  set early 1e30
+  set late -1e30
+  foreach pin $pins {
+    foreach edge {rise fall} {
+      set early [expr {min($early, [get_property $pin arrival_min_$edge])}]
+      set late [expr {max($late, [get_property $pin arrival_max_$edge])}]
+    }
+  }
+  say [format "insertion min %s %.1f" $clock $early]
+  say [format "insertion max %s %.1f" $clock $late]
+}
+
 # Named bounds
 # The Gray copies and the samplers are in the DDMTD unit only.
 set bounds {}
@@ -145,6 +163,28 @@ if {[llength $counts] == 0 || [lindex $counts end] != $drc} {
   error "layout-sta: the router's last count does not match $drc_file"
 }
 say "drc $drc"
+
+# Hold buffers inserted by every repair step of the flow
+# A repair step either reports the buffers it inserted or that it found no
+# violation, so the clock tree step must say one of the two.
+set hold_buffers 0
+set cts_said 0
+foreach log [glob -nocomplain $layout_dir/logs/asap7/$unit/base/*.log] {
+  set channel [open $log]
+  set text [read $channel]
+  close $channel
+  foreach {line count} [regexp -all -inline {Inserted (\d+) hold buffers} $text] {
+    incr hold_buffers $count
+  }
+  if {[string match *4_1_cts.log $log] &&
+      [regexp {Inserted \d+ hold buffers|No hold violations found} $text]} {
+    set cts_said 1
+  }
+}
+if {!$cts_said} {
+  error "layout-sta: the clock tree log reports no hold repair"
+}
+say "hold_buffers $hold_buffers"
 
 # Detailed reports
 puts "layout-sta: write the reports"

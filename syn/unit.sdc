@@ -30,6 +30,23 @@ set flop_out_max [expr {$clk_period - $flop_share}]
 set even_max     [expr {$clk_period - $even_share}]
 set flop_ports   {cfg_*}
 
+# Sender's clock tree
+# Every port is timed from or to the clock arrival at one flop of the unit
+# in the port's domain (the reference pin), not from the ideal edge at the
+# clock port. In the assembled block the sender's flops sit behind a clock
+# tree that is balanced with the receiver's, so the unit's own insertion
+# delay at each corner stands for the sender's. Without it hold repair pads
+# every input path by the whole insertion delay, and the maximum budgets of
+# the outputs grow by the same amount. Before clock tree synthesis both
+# arrivals are ideal and the budgets are unchanged.
+proc mto_reference_pin {clock} {
+  set pins [lsort [get_full_name [all_registers -clock $clock -clock_pins]]]
+  if {[llength $pins] == 0} {
+    error "no flop of $clock for the reference pin"
+  }
+  return [get_pins [lindex $pins 0]]
+}
+
 # Fanout limit
 # The ASAP7 libraries give none, so every unit sets its own.
 set max_fanout 32
@@ -60,6 +77,7 @@ proc mto_ports {patterns} {
 # Apply the port budget of one clock
 proc mto_budget {clock ports} {
   global flop_in_max flop_out_max even_max in_min out_min flop_ports
+  set reference [mto_reference_pin $clock]
   set groups [dict create]
   foreach port $ports {
     set class even
@@ -75,13 +93,13 @@ proc mto_budget {clock ports} {
     if {$direction eq "input"} {
       set max [expr {$class eq "flop" ? $flop_in_max : $even_max}]
       set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $group
-      set_input_delay -max $max -clock $clock $group
-      set_input_delay -min $in_min -clock $clock $group
+      set_input_delay -max $max -clock $clock -reference_pin $reference $group
+      set_input_delay -min $in_min -clock $clock -reference_pin $reference $group
     } else {
       set max [expr {$class eq "flop" ? $flop_out_max : $even_max}]
       set_load 3.9 $group
-      set_output_delay -max $max -clock $clock $group
-      set_output_delay -min $out_min -clock $clock $group
+      set_output_delay -max $max -clock $clock -reference_pin $reference $group
+      set_output_delay -min $out_min -clock $clock -reference_pin $reference $group
     }
   }
 }
@@ -89,15 +107,16 @@ proc mto_budget {clock ports} {
 # Apply the block budget to ports wired straight to block ports
 proc mto_block_budget {clock ports} {
   global block_max in_min block_out_min
+  set reference [mto_reference_pin $clock]
   foreach port $ports {
     if {[get_property $port direction] eq "input"} {
       set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $port
-      set_input_delay -max $block_max -clock $clock $port
-      set_input_delay -min $in_min -clock $clock $port
+      set_input_delay -max $block_max -clock $clock -reference_pin $reference $port
+      set_input_delay -min $in_min -clock $clock -reference_pin $reference $port
     } else {
       set_load 3.9 $port
-      set_output_delay -max $block_max -clock $clock $port
-      set_output_delay -min $block_out_min -clock $clock $port
+      set_output_delay -max $block_max -clock $clock -reference_pin $reference $port
+      set_output_delay -min $block_out_min -clock $clock -reference_pin $reference $port
     }
   }
 }
