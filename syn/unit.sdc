@@ -40,11 +40,14 @@ set flop_ports   {cfg_*}
 # the outputs grow by the same amount. Before clock tree synthesis both
 # arrivals are ideal and the budgets are unchanged.
 proc mto_reference_pin {clock} {
-  set pins [lsort [get_full_name [all_registers -clock $clock -clock_pins]]]
-  if {[llength $pins] == 0} {
+  set names {}
+  foreach pin [all_registers -clock $clock -clock_pins] {
+    lappend names [get_full_name $pin]
+  }
+  if {[llength $names] == 0} {
     error "no flop of $clock for the reference pin"
   }
-  return [get_pins [lindex $pins 0]]
+  return [get_pins [lindex [lsort $names] 0]]
 }
 
 # Fanout limit
