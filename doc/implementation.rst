@@ -414,6 +414,19 @@ the tighter of the two. Because every sender of a ``cfg_*`` port is checked
 against its short share in the ``mto_regs`` run, the uneven split is
 verified on both sides.
 
+Every external delay is referred to the clock arrival at one flop of the
+unit in the port's domain (``set_input_delay -reference_pin``), the first
+clock pin of that domain in name order, and not to the ideal edge at the
+unit's clock port. In the assembled block the sender's flops sit behind a
+clock tree that is balanced with the receiver's, so at each corner the
+unit's own insertion delay stands for the sender's. A fixed latency on a
+virtual clock would not follow the corner, because the tree is faster at the
+fast corner, and would make the hold checks of the inputs optimistic there.
+Before clock tree synthesis both arrivals are ideal and the budgets are the
+same as in the table. Referred to the ideal edge instead, hold repair padded
+every input path by the whole insertion delay, about 250 ps in ``mto_exch``,
+and the output budgets grew by the same amount.
+
 The Gray copies of the core cycle counter and the first flops of their RX
 synchronizers are both in ``mto_ddmtd``, and so are the DDMTD samplers and
 the clock ports that they sample. Every bound of the table in Constraints
@@ -439,6 +452,30 @@ propagated clocks. A unit is signed off when:
 
 Cells, flops and area leave out fill, tap and antenna cells. Utilization
 is that area over the core area.
+The hold buffer count is the sum of what every repair step of the flow
+reports in its log, and the insertion delay is the earliest and latest clock
+arrival at the flops of each clock over both corners.
+
+Fast-corner arcs of XOR and half-adder cells
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The fast-corner SIMPLE library of the platform gives the XOR and XNOR cells
+and the ``SN`` output of ``HAxp5`` one more arc per input than the
+slow-corner library: a non-unate arc without a ``when`` condition, beside the
+positive-unate and negative-unate arcs that both libraries give with their
+conditions. OpenSTA links every instance to the slow-corner cell and times
+the fast corner only on the arcs that the slow-corner cell also has, so it
+drops the extra arc and warns (STA-1111). The dropped arc carries the tables
+of one of the two conditional arcs and applies them to both input edges.
+The conditional arcs that stay still time every input-to-output transition,
+each with the table of the input state in which it occurs, and OpenSTA
+ignores the conditions when it times them. The fast-corner hold figures
+therefore hold on paths through these cells, by the same arcs the slow
+corner uses. They are less pessimistic than a tool that also times the
+unconditional arc. A register-XOR-register path timed with the fast
+library alone had 1.2 ps less hold slack than in the two-corner setup, and
+the largest difference between a conditional table and the unconditional one
+is 34 ps at the largest slew and load of the tables.
 
 Layout results
 ~~~~~~~~~~~~~~
@@ -463,9 +500,9 @@ any run. The bounds of the Gray copies and the samplers include the clock
 insertion inside ``mto_ddmtd`` but not the top-level clock tree that feeds
 it, and must be checked again on an assembled top level.
 
-The input delays are referred to the ideal clock edge at the unit's clock
-port, while the unit's flops see the clock after the unit's own insertion
-delay. Hold repair therefore pads every path from an input port by about that
-delay, which is pessimistic because a real sender has a similar insertion
-delay. The ``mto_servo`` run inserted 2,916 hold buffers during clock tree
-synthesis, and its worst hold paths after global route start at input ports.
+The reference flop stands for the sender's flops only as far as the
+top-level clock tree balances the units against each other. The difference
+between the insertion delays of two units' flops must fit in the wire
+allowance together with the wire, and ``make layout-report`` prints the
+insertion delay range of every clock of every run so that the units can be
+compared.

@@ -96,6 +96,8 @@ foreach corner {WC BC} {
 }
 
 # Clock insertion delay over the flops of each clock and both corners
+# The earlier edge at a clock pin is the one that left the clock port at
+# time zero, whether or not the tree inverts it.
 foreach clock [lsort $clocks] {
   set pins [all_registers -clock $clock -clock_pins]
   if {[llength $pins] == 0} {
@@ -104,10 +106,10 @@ foreach clock [lsort $clocks] {
   set early 1e30
   set late -1e30
   foreach pin $pins {
-    foreach edge {rise fall} {
-      set early [expr {min($early, [get_property $pin arrival_min_$edge])}]
-      set late [expr {max($late, [get_property $pin arrival_max_$edge])}]
-    }
+    set early [expr {min($early, [get_property $pin arrival_min_rise],
+                                 [get_property $pin arrival_min_fall])}]
+    set late [expr {max($late, min([get_property $pin arrival_max_rise],
+                                   [get_property $pin arrival_max_fall]))}]
   }
   say [format "insertion min %s %.1f" $clock $early]
   say [format "insertion max %s %.1f" $clock $late]
