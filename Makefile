@@ -123,8 +123,8 @@ elab:
 	@bash syn/elab_check.sh $(BUILD)/elab/yosys.log
 
 # SymbiYosys proofs, with covers and planted faults, and the share CI runs
-FORMAL_CI := rec_fifo sync_word regs
-FORMAL    := $(FORMAL_CI) async_fifo txts_edit tod tod_delay
+FORMAL_CI := rec_fifo sync_word regs tod tod_delay tod_slew
+FORMAL    := $(FORMAL_CI) async_fifo txts_edit
 
 formal:
 	@bash dv/formal/run.sh $(BUILD) $(FORMAL)

@@ -36,7 +36,29 @@ module mto_tod_chk #(
     input logic [51:0] move_reg,
     input logic [47:0] lead_sec,
     input logic [29:0] lead_ns_d1,
-    input logic [47:0] lead_frac
+    input logic [47:0] lead_frac,
+    input logic [ 3:0] move_valid_line,
+    input logic [56:0] p1_delta,
+    input logic [56:0] p2_delta,
+    input logic [47:0] p3_frac,
+    input logic        p3_carry,
+    input logic [31:0] p3_ns,
+    input logic [47:0] p3_sec,
+    input logic        p3_jump,
+    input logic [47:0] p4_frac,
+    input logic [31:0] p4_ns,
+    input logic [47:0] p4_sec,
+    input logic        p4_jump,
+    input logic [31:0] p5_ns,
+    input logic [31:0] p5_ns_down,
+    input logic [31:0] p5_ns_up,
+    input logic [47:0] p5_sec,
+    input logic        p5_jump,
+    input logic [47:0] p6_sec,
+    input logic [47:0] p6_sec_down,
+    input logic [47:0] p6_sec_up,
+    input logic        p6_jump,
+    input logic [118:0] near_line [1:12]
 );
 
   localparam int LEAD = 12;
@@ -110,6 +132,7 @@ module mto_tod_chk #(
   logic [ 56:0] exp1;
   logic [ 56:0] exp2;
   logic [ 56:0] exp_delta  [3:7];
+  logic         exp_jump   [3:7];
   logic [ 47:0] exp_sec    [3:7];
   logic [ 29:0] exp_ns     [3:7];
   logic [ 47:0] exp_frac   [3:7];
@@ -128,11 +151,13 @@ module mto_tod_chk #(
     exp1 <= inc_reg + 57'($signed(share));
     exp2 <= exp1 + (align_line[3] ? 57'($signed(move_reg)) : 57'd0);
     exp_delta[3] <= exp2;
+    exp_jump[3] <= step_valid;
     exp_sec[3] <= step_valid ? step_sec : '0;
     exp_ns[3] <= step_valid ? step_ns : '0;
     exp_frac[3] <= step_valid ? {step_frac, 32'd0} : '0;
     for (int k = 4; k <= 7; k++) begin
       exp_delta[k] <= exp_delta[k-1];
+      exp_jump[k] <= exp_jump[k-1];
       exp_sec[k] <= exp_sec[k-1];
       exp_ns[k] <= exp_ns[k-1];
       exp_frac[k] <= exp_frac[k-1];
@@ -142,20 +167,38 @@ module mto_tod_chk #(
     lead_prev <= {lead_sec, lead_ns_d1, frac_d2};
   end
 
-  logic        [ 49:0] frac_sum;
+  // Split each expected packet into a fraction with its carry, and ns and
+  // seconds brought below one second
+  logic        [ 48:0] pkt_frac   [3:7];
+  logic signed [ 31:0] pkt_ns_raw [3:7];
+  logic signed [ 31:0] pkt_ns     [4:7];
+  logic        [ 47:0] pkt_sec    [4:7];
+
+  always_comb begin
+    for (int k = 3; k <= 7; k++) begin
+      pkt_frac[k]   = 49'(exp_delta[k][47:0]) + 49'(exp_frac[k]);
+      pkt_ns_raw[k] = 32'($signed(exp_delta[k][56:48])) + 32'(exp_ns[k]);
+    end
+    for (int k = 4; k <= 7; k++) begin
+      pkt_ns[k]  = pkt_ns_raw[k] + $signed({31'd0, pkt_frac[k][48]});
+      pkt_sec[k] = exp_sec[k];
+      if (pkt_ns[k] >= 32'sd1000000000) begin
+        pkt_ns[k]  = pkt_ns[k] - 32'sd1000000000;
+        pkt_sec[k] = exp_sec[k] + 1'b1;
+      end
+    end
+  end
+
+  logic        [ 48:0] frac_sum;
   logic signed [ 33:0] ns_sum;
   logic signed [ 33:0] ns_norm;
   logic        [ 47:0] sec_carry;
   logic        [125:0] lead_exp;
 
   always_comb begin
-    frac_sum = 50'(lead_prev[47:0]) + 50'(exp_delta[7][47:0]) + 50'(exp_frac[7]);
-    ns_sum = 34'(lead_prev[77:48]) + 34'($signed(exp_delta[7][56:48])) + 34'(exp_ns[7]) +
-        34'(frac_sum[49:48]);
-    if (ns_sum >= 2 * NS_PER_SEC) begin
-      ns_norm   = ns_sum - 2 * NS_PER_SEC;
-      sec_carry = 48'd2;
-    end else if (ns_sum >= NS_PER_SEC) begin
+    frac_sum = 49'(lead_prev[47:0]) + 49'(pkt_frac[7][47:0]);
+    ns_sum = 34'(lead_prev[77:48]) + 34'(pkt_ns[7]) + 34'(frac_sum[48]);
+    if (ns_sum >= NS_PER_SEC) begin
       ns_norm   = ns_sum - NS_PER_SEC;
       sec_carry = 48'd1;
     end else if (ns_sum < 0) begin
@@ -165,14 +208,43 @@ module mto_tod_chk #(
       ns_norm   = ns_sum;
       sec_carry = '0;
     end
-    lead_exp = {lead_prev[125:78] + exp_sec[7] + sec_carry, ns_norm[29:0], frac_sum[47:0]};
+    lead_exp = {lead_prev[125:78] + (pkt_sec[7] + sec_carry), ns_norm[29:0], frac_sum[47:0]};
   end
 
   a_trim :
   assert property (since_reset >= 2 |-> inc_reg == T_NOM + 57'($signed(trim_last)));
 
   a_advance :
-  assert property (since_reset >= 9 |-> {lead_sec, lead_ns_d1, frac_d2} == lead_exp);
+  assert property (since_reset >= 7 |-> {lead_sec, lead_ns_d1, frac_d2} == lead_exp);
+
+  // Each packet of the increment pipeline matches the expected one
+  a_align_line :
+  assert property (move_valid_line == align_line);
+  a_packet1 :
+  assert property (since_reset >= 1 |-> p1_delta == exp1);
+  a_packet2 :
+  assert property (since_reset >= 2 |-> p2_delta == exp2);
+  a_packet3 :
+  assert property (since_reset >= 3 |-> {p3_carry, p3_frac} == pkt_frac[3] &&
+                   $signed(p3_ns) == pkt_ns_raw[3] && p3_sec == exp_sec[3] &&
+                   p3_jump == exp_jump[3]);
+  a_packet4 :
+  assert property (since_reset >= 4 |-> p4_frac == pkt_frac[4][47:0] &&
+                   $signed(p4_ns) == pkt_ns[4] && p4_sec == pkt_sec[4] && p4_jump == exp_jump[4]);
+  a_packet5 :
+  assert property (since_reset >= 5 |-> $signed(p5_ns) == pkt_ns[5] &&
+                   $signed(p5_ns_down) == pkt_ns[5] - 32'sd1000000000 &&
+                   $signed(p5_ns_up) == pkt_ns[5] + 32'sd1000000000 && p5_sec == pkt_sec[5] &&
+                   p5_jump == exp_jump[5]);
+  a_packet6 :
+  assert property (since_reset >= 6 |-> p6_sec == pkt_sec[6] && p6_sec_down == pkt_sec[6] - 1'b1 &&
+                   p6_sec_up == pkt_sec[6] + 1'b1 && p6_jump == exp_jump[6]);
+
+  // Every TOD on its way to the current output is below one second
+  for (genvar k = 1; k <= LEAD; k++) begin : g_line
+    a_line_ns :
+    assert property (near_line[k][70:41] < 30'd1000000000);
+  end
 
   // Outputs known
   a_known :
@@ -214,7 +286,29 @@ bind mto_tod mto_tod_chk #(
     .move_reg    (move_reg),
     .lead_sec    (sec_reg),
     .lead_ns_d1  (ns_d1_reg),
-    .lead_frac   (frac_reg)
+    .lead_frac   (frac_reg),
+    .move_valid_line({move_valid_reg, move_valid3_reg, move_valid2_reg, move_valid1_reg}),
+    .p1_delta    (p1_delta_reg),
+    .p2_delta    (p2_delta_reg),
+    .p3_frac     (p3_frac_reg),
+    .p3_carry    (p3_carry_reg),
+    .p3_ns       (p3_ns_reg),
+    .p3_sec      (p3_sec_reg),
+    .p3_jump     (p3_jump_reg),
+    .p4_frac     (p4_frac_reg),
+    .p4_ns       (p4_ns_reg),
+    .p4_sec      (p4_sec_reg),
+    .p4_jump     (p4_jump_reg),
+    .p5_ns       (p5_ns_reg),
+    .p5_ns_down  (p5_ns_down_reg),
+    .p5_ns_up    (p5_ns_up_reg),
+    .p5_sec      (p5_sec_reg),
+    .p5_jump     (p5_jump_reg),
+    .p6_sec      (p6_sec_reg),
+    .p6_sec_down (p6_sec_down_reg),
+    .p6_sec_up   (p6_sec_up_reg),
+    .p6_jump     (p6_jump_reg),
+    .near_line   (near_reg)
 );
 
 module mto_tod_slew_chk #(

@@ -4,7 +4,7 @@
 
 module fv_tod #(
     parameter int DDMTD_LOG2N = 10,
-    parameter bit CHECK_DELAY = 0
+    parameter int CHECK = 0
 ) (
     input logic                    clk,
     input logic                    rst,
@@ -23,13 +23,20 @@ module fv_tod #(
     input logic [            63:0] pstep_add
 );
 
+  // Property groups, one per proof
+  localparam int ADVANCE = 0;
+  localparam int DELAY = 1;
+  localparam int SLEW = 2;
+
   localparam int SEC_W = `MTO_SEC_W;
   localparam int NS_W = `MTO_NS_W;
   localparam int DELTA_W = 57;
   localparam int LEAD_D = `MTO_TX_LA;
   localparam int TOD_W = SEC_W + NS_W + 48;
+  localparam int GEN_W = `MTO_GEN_W;
   localparam logic signed [DELTA_W-1:0] T_NOM = {7'd0, 2'b10, `MTO_T_FRAC48};
   localparam logic signed [33:0] NS_PER_SEC = 34'sd1000000000;
+  localparam logic signed [31:0] SECOND = 32'sd1000000000;
 
   logic [SEC_W-1:0] tod_sec;
   logic [ NS_W-1:0] tod_ns;
@@ -86,6 +93,13 @@ module fv_tod #(
     assume (cfg_slew_max != 32'd0);
   end
 
+  // Count cycles out of reset, up to the pipeline depth
+  logic [4:0] run;
+  always_ff @(posedge clk) begin
+    if (rst) run <= '0;
+    else if (run != 5'd31) run <= run + 1'b1;
+  end
+
   // Leading TOD with the whole fraction
   logic [47:0] frac_d1;
   logic [47:0] frac_d2;
@@ -97,13 +111,28 @@ module fv_tod #(
 
   wire [TOD_W-1:0] lead = {dut.sec_reg, dut.ns_d1_reg, frac_d2};
 
+  // Keep the leading TOD for the current TOD output
+  logic [TOD_W-1:0] lead_line[1:LEAD_D];
+  always_ff @(posedge clk) begin
+    lead_line[1] <= lead;
+    for (int k = 2; k <= LEAD_D; k++) lead_line[k] <= lead_line[k-1];
+  end
+
   // Slew limit of a SLEW_MAX value in 2^-48 ns
   function automatic logic [63:0] slew_cap(input logic [31:0] slew_max);
     return 64'(slew_max) << (32 - DDMTD_LOG2N);
   endfunction
 
   wire signed [55:0] share = dut.share;
-  wire [63:0] share_mag = share[55] ? 64'(-share) : 64'(share);
+  wire [63:0] share_wide = 64'(share);
+  wire [63:0] share_mag = share[55] ? -share_wide : share_wide;
+
+  logic [31:0] slew_max_d1;
+  logic [31:0] slew_max_d2;
+  always_ff @(posedge clk) begin
+    slew_max_d1 <= cfg_slew_max;
+    slew_max_d2 <= slew_max_d1;
+  end
 
   // Take the scaled alignment move only four cycles after a command. Its
   // value is the design's own product, so the multiply is checked by the
@@ -147,24 +176,42 @@ module fv_tod #(
     end
   end
 
+  // Split each expected packet into a fraction with its carry, and ns and
+  // seconds brought below one second
+  logic [48:0] pkt_frac[3:7];
+  logic signed [31:0] pkt_ns_raw[3:7];
+  logic signed [31:0] pkt_ns[4:7];
+  logic [SEC_W-1:0] pkt_sec[4:7];
+
+  always_comb begin
+    for (int k = 3; k <= 7; k++) begin
+      pkt_frac[k] = 49'(exp_delta[k][47:0]) + 49'(exp_frac[k]);
+      pkt_ns_raw[k] = 32'($signed(exp_delta[k][DELTA_W-1:48])) + 32'(exp_ns[k]);
+    end
+    for (int k = 4; k <= 7; k++) begin
+      pkt_ns[k]  = pkt_ns_raw[k] + $signed({31'd0, pkt_frac[k][48]});
+      pkt_sec[k] = exp_sec[k];
+      if (pkt_ns[k] >= SECOND) begin
+        pkt_ns[k]  = pkt_ns[k] - SECOND;
+        pkt_sec[k] = exp_sec[k] + 1'b1;
+      end
+    end
+  end
+
   // Add the expected increment to the previous leading TOD
   logic [TOD_W-1:0] lead_prev;
   always_ff @(posedge clk) lead_prev <= lead;
 
   wire [SEC_W-1:0] prev_sec = lead_prev[TOD_W-1-:SEC_W];
-  wire [NS_W-1:0] prev_ns = lead_prev[47+:NS_W];
+  wire [NS_W-1:0] prev_ns = lead_prev[48+:NS_W];
   wire [47:0] prev_frac = lead_prev[47:0];
-  wire [49:0] frac_sum = 50'(prev_frac) + 50'(exp_delta[7][47:0]) + 50'(exp_frac[7]);
-  wire signed [33:0] ns_sum = 34'(prev_ns) + 34'($signed(exp_delta[7][DELTA_W-1:48])) +
-      34'(exp_ns[7]) + 34'(frac_sum[49:48]);
+  wire [48:0] frac_sum = 49'(prev_frac) + 49'(pkt_frac[7][47:0]);
+  wire signed [33:0] ns_sum = 34'(prev_ns) + 34'(pkt_ns[7]) + 34'(frac_sum[48]);
   logic signed [33:0] ns_norm;
   logic [SEC_W-1:0] sec_carry;
 
   always_comb begin
-    if (ns_sum >= 2 * NS_PER_SEC) begin
-      ns_norm = ns_sum - 2 * NS_PER_SEC;
-      sec_carry = SEC_W'(2);
-    end else if (ns_sum >= NS_PER_SEC) begin
+    if (ns_sum >= NS_PER_SEC) begin
       ns_norm = ns_sum - NS_PER_SEC;
       sec_carry = SEC_W'(1);
     end else if (ns_sum < 0) begin
@@ -176,57 +223,98 @@ module fv_tod #(
     end
   end
 
-  wire [TOD_W-1:0] lead_exp = {prev_sec + exp_sec[7] + sec_carry, ns_norm[NS_W-1:0], frac_sum[47:0]};
+  wire [TOD_W-1:0] lead_exp = {
+    prev_sec + (pkt_sec[7] + sec_carry), ns_norm[NS_W-1:0], frac_sum[47:0]
+  };
 
-  // Keep the leading TOD for the current TOD output
-  logic [TOD_W-1:0] lead_line[1:LEAD_D];
-  always_ff @(posedge clk) begin
-    lead_line[1] <= lead;
-    for (int k = 2; k <= LEAD_D; k++) lead_line[k] <= lead_line[k-1];
-  end
+  // Advance of the leading TOD
+  if (CHECK == ADVANCE) begin : g_advance
+    always_ff @(posedge clk) begin
+      if (!rst) begin
+        // Nanoseconds stay below one second, here and along the delay line
+        a_lead_ns : assert (dut.ns_reg < 30'd1000000000);
+        a_tod_ns : assert (tod_ns < 30'd1000000000);
 
-  // Count cycles out of reset, up to the pipeline depth
-  logic [4:0] run;
-  always_ff @(posedge clk) begin
-    if (rst) run <= '0;
-    else if (run != 5'd31) run <= run + 1'b1;
-  end
+        // The increment is the nominal period plus the last trim
+        if (run >= 2) a_trim : assert (dut.inc_reg == T_NOM + DELTA_W'($signed(trim_last)));
 
-  logic [31:0] slew_max_d1;
-  logic [31:0] slew_max_d2;
-  always_ff @(posedge clk) begin
-    slew_max_d1 <= cfg_slew_max;
-    slew_max_d2 <= slew_max_d1;
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst && !CHECK_DELAY) begin
-      // Nanoseconds stay below one second
-      a_lead_ns : assert (dut.ns_reg < 30'd1000000000);
-      a_tod_ns : assert (tod_ns < 30'd1000000000);
-
-      // The increment is the nominal period plus the last trim
-      if (run >= 2) a_trim : assert (dut.inc_reg == T_NOM + DELTA_W'($signed(trim_last)));
-
-      // The slew share stays within the limit of the last two cycles
-      if (run >= 3)
-        a_share : assert (share_mag <= slew_cap(slew_max_d1) || share_mag <= slew_cap(slew_max_d2));
-
-      // Each cycle advances by the increment, the move and the step
-      if (run >= 9) a_advance : assert (lead == lead_exp);
+        // Each cycle advances by the increment, the move and the step
+        if (run >= 7) a_advance : assert (lead == lead_exp);
+      end
     end
 
-    // The current TOD is the leading TOD delayed
-    if (!rst && CHECK_DELAY && run >= LEAD_D + 1)
-      a_current : assert ({tod_sec, tod_ns, tod_frac} == lead_line[LEAD_D][TOD_W-1:16]);
+    // Hold the expected packets against the design's own, as induction
+    // strengthening
+    always_ff @(posedge clk) begin
+      if (!rst) begin
+        a_align_line :
+        assert (align_line == {
+          dut.move_valid_reg, dut.move_valid3_reg, dut.move_valid2_reg, dut.move_valid1_reg
+        });
+        if (run >= 1) a_packet1 : assert (dut.p1_delta_reg == exp1);
+        if (run >= 2) a_packet2 : assert (dut.p2_delta_reg == exp2);
+        if (run >= 3)
+          a_packet3 :
+          assert ({dut.p3_carry_reg, dut.p3_frac_reg} == pkt_frac[3] &&
+                  dut.p3_ns_reg == pkt_ns_raw[3] && dut.p3_sec_reg == exp_sec[3] &&
+                  dut.p3_jump_reg == exp_jump[3]);
+        if (run >= 4)
+          a_packet4 :
+          assert (dut.p4_frac_reg == pkt_frac[4][47:0] && dut.p4_ns_reg == pkt_ns[4] &&
+                  dut.p4_sec_reg == pkt_sec[4] && dut.p4_jump_reg == exp_jump[4]);
+        if (run >= 5)
+          a_packet5 :
+          assert (dut.p5_ns_reg == pkt_ns[5] && dut.p5_ns_down_reg == pkt_ns[5] - SECOND &&
+                  dut.p5_ns_up_reg == pkt_ns[5] + SECOND && dut.p5_sec_reg == pkt_sec[5] &&
+                  dut.p5_jump_reg == exp_jump[5]);
+        if (run >= 6)
+          a_packet6 :
+          assert (dut.p6_sec_reg == pkt_sec[6] && dut.p6_sec_down_reg == pkt_sec[6] - 1'b1 &&
+                  dut.p6_sec_up_reg == pkt_sec[6] + 1'b1 && dut.p6_jump_reg == exp_jump[6]);
+      end
+    end
+
+    for (genvar k = 1; k <= LEAD_D; k++) begin : g_line
+      always_ff @(posedge clk) begin
+        if (!rst) a_line_ns : assert (dut.near_reg[k][GEN_W+32+NS_W:GEN_W+33] < 30'd1000000000);
+      end
+    end
+  end
+
+  // Delay to the current TOD
+  if (CHECK == DELAY) begin : g_delay
+    always_ff @(posedge clk) begin
+      if (!rst && run >= LEAD_D + 2)
+        a_current : assert ({tod_sec, tod_ns, tod_frac} == lead_line[LEAD_D][TOD_W-1:16]);
+    end
+  end
+
+  // Slew share within the limit of the last two cycles
+  if (CHECK == SLEW) begin : g_slew
+    always_ff @(posedge clk) begin
+      if (!rst && run >= 3)
+        a_share : assert (share_mag <= slew_cap(slew_max_d1) || share_mag <= slew_cap(slew_max_d2));
+    end
   end
 
   // Reach a second wrap with a slew running, and a step
-  always_ff @(posedge clk) begin
-    if (!rst && run >= 9) begin
-      c_wrap_slew : cover (lead[TOD_W-1-:SEC_W] != prev_sec && share != 0 && !exp_jump[7]);
-      c_step : cover (exp_jump[7] && exp_sec[7] != 0);
-      c_back : cover (ns_sum < 0);
+  if (CHECK != SLEW) begin : g_cover_advance
+    always_ff @(posedge clk) begin
+      if (!rst && run >= 9) begin
+        c_wrap_slew : cover (lead[TOD_W-1-:SEC_W] != prev_sec && share != 0 && !exp_jump[7]);
+        c_step : cover (exp_jump[7] && exp_sec[7] != 0);
+        c_back : cover (ns_sum < 0);
+      end
+    end
+  end
+
+  // Reach the limit, and a loop share on top of a pending share
+  if (CHECK == SLEW) begin : g_cover_slew
+    always_ff @(posedge clk) begin
+      if (!rst && run >= 3) begin
+        c_share_limit : cover (share_mag == slew_cap(slew_max_d1));
+        c_share_mixed : cover (dut.u_slew.pshare_reg != 0 && dut.u_slew.rem_reg != 0 && share != 0);
+      end
     end
   end
 

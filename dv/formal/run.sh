@@ -77,7 +77,7 @@ for proof in "$@"; do
       UNKNOWN) result=killed-induction ;;
       *) result="survived($status)"; rc=1 ;;
     esac
-    caught=$(grep -o 'Assert failed in [^ ]*: [a-z_]*' "$copy/run.log" | head -1 | awk '{print $NF}')
+    caught=$(grep -o 'Assert failed in [^ ]*: [a-z_.]*' "$copy/run.log" | head -1 | awk '{print $NF}')
     printf '%-24s %-8s %-8s %8s %8s %s\n' "$proof" "$name" "$result" "$wall" "$cpu" "$caught" | tee -a "$summary"
   done < <(grep -v '^#' mutants.txt | grep -v '^\s*$')
 done

@@ -14,6 +14,11 @@ smtbmc yices
 [script]
 read_slang -f files.f --top fv_tod
 prep -top fv_tod
+memory_map
+# Leave the slew share and the scaled move free, so the advance holds for any
+# value of either. tod_slew bounds the share and make unit-tod checks the move.
+prove: cutpoint w:dut.share w:dut.move_reg
+opt_clean
 
 [files]
 ../../rtl/mto_defs.vh

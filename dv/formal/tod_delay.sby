@@ -4,7 +4,7 @@ cover
 
 [options]
 prove: mode prove
-prove: depth 14
+prove: depth 17
 cover: mode cover
 cover: depth 14
 
@@ -12,8 +12,12 @@ cover: depth 14
 smtbmc yices
 
 [script]
-read_slang -f files.f --top fv_tod -G CHECK_DELAY=1
+read_slang -f files.f --top fv_tod -G CHECK=1
 prep -top fv_tod
+memory_map
+# Leave the leading TOD free, because the delay line must pass any value
+prove: cutpoint w:dut.frac_reg w:dut.ns_reg w:dut.sec_reg w:dut.lead_gen_reg w:dut.lead_jump_reg
+opt_clean
 
 [files]
 ../../rtl/mto_defs.vh
