@@ -1987,6 +1987,11 @@ because ``make cdc`` reads the three builds one after the other. The 33
 mutant rows with a result took 30.6 min of CPU time, with two thirds of the
 compiled objects served from the cache.
 
+The three TOD proofs joined ``make formal-ci`` after that commit. Run on their
+own on commit f541e80 (``dv/formal/run.sh``, one core), their prove and cover
+tasks and planted faults took 124 s of CPU time, which the proofs step of a
+CI run adds.
+
 Reference model
 ---------------
 
@@ -2231,14 +2236,18 @@ Proof              Unit and size               Property
                                                slave completes every access phase and
                                                raises PSLVERR only with PREADY.
 ``tod``            ``mto_tod``,                Each cycle the leading TOD advances by the
-                   ``DDMTD_LOG2N`` = 10        nominal period, plus the last trim, plus a
-                                               slew share within the slew limit of the
-                                               last two cycles, plus an alignment move
+                   ``DDMTD_LOG2N`` = 10        nominal period, plus the last trim, plus
+                                               the slew share, plus an alignment move
                                                only four cycles after its command, plus a
                                                step only when commanded. Nanoseconds stay
-                                               below 10^9.
+                                               below 10^9 in the leading TOD, in every
+                                               stage of the delay line and at the
+                                               current TOD output.
 ``tod_delay``      ``mto_tod``,                The current TOD is the leading TOD delayed
                    ``DDMTD_LOG2N`` = 10        by ``MTO_TX_LA`` cycles.
+``tod_slew``       ``mto_tod``,                The slew share stays within the slew limit
+                   ``DDMTD_LOG2N`` = 10        (``SLEW_MAX`` x 2^(32 - N) in 2^-48 ns) of
+                                               one of the last two cycles.
 ``txts_edit``      ``mto_txts_edit``           Every control lane leaves exactly 13
                                                cycles after it entered. A data octet
                                                leaves unchanged unless the editor marked
@@ -2251,43 +2260,68 @@ The environment is constrained as follows, and nothing else is assumed:
 - every harness holds reset in its first cycle;
 - ``regs`` follows the APB protocol, with the request held from the setup
   phase through the access phase;
-- ``tod`` takes step amounts below 10^9 ns and a ``SLEW_MAX`` of at least 1,
-  which are the values the range checks let through (with ``SLEW_MAX`` = 0 the
-  pending step still drains at its floor of one LSB and exceeds the limit);
+- the TOD proofs take step amounts below 10^9 ns and a ``SLEW_MAX`` of at
+  least 1, which are the values the range checks let through (with
+  ``SLEW_MAX`` = 0 the pending step still drains at its floor of one LSB and
+  exceeds the limit);
 - ``sync_word`` and ``async_fifo`` hold both resets until each clock has had
   three edges and then release them for good, so a reset in traffic is left
   to the unit test (``make unit-fifo``), and a flop samples the value of its
   input at the clock edge, so metastability is not modelled.
 
-``tod`` takes the alignment move from the unit's own scaled product, because
-an independent multiply made the solver run for hours, so the product itself
-is checked only by ``make unit-tod``. ``txts_edit`` takes the edited lanes from
-the editor, so the proof shows that nothing outside them changes but not that
-the right octets are edited, which ``make unit-txts`` and ``make pcap-check``
-check. A further assertion that only data octets are edited passed the base
-case to 15 cycles, but its induction step failed from a state with a frame
-open since before the trace, so it is left out and not proved.
+The TOD proofs leave free the wide arithmetic that their property does not
+depend on (Yosys ``cutpoint`` in the prove task), and a free value only adds
+behaviour, so a property that holds with it also holds for the unit. In
+``tod`` the slew share and the scaled alignment move take any value in every
+cycle. The bound on the share is proved on the whole unit by ``tod_slew``,
+and the alignment product is checked only by ``make unit-tod``, because an
+independent multiply made the solver run for hours. In ``tod_delay`` the
+leading TOD registers are free, so the delay line is proved for any TOD it
+carries. The cover tasks run on the whole unit.
+
+The ``tod`` harness builds each packet of the increment pipeline from the
+inputs and asserts that the unit's packet registers (``p1_delta_reg`` to
+``p6_sec_up_reg``) hold the same values. It also asserts that every stage of
+the delay line holds nanoseconds below 10^9. These assertions are proved like
+the others, never assumed, and they let the induction step close after a few
+cycles. The expected TOD adds the packet, already split into seconds,
+nanoseconds below 10^9 and a fraction with its carry, to the previous TOD.
+This is the same sum as adding the whole increment, but the solver matches it
+to the unit's carries far faster.
+
+``txts_edit`` takes the edited lanes from the editor, so the proof shows that
+nothing outside them changes but not that the right octets are edited, which
+``make unit-txts`` and ``make pcap-check`` check. A further assertion that
+only data octets are edited passed the base case to 15 cycles, but its
+induction step failed from a state with a frame open since before the trace,
+so it is left out and not proved.
 
 Depths and engines
 ~~~~~~~~~~~~~~~~~~
 
-The proofs by k-induction use ``smtbmc`` with yices. Their depth is the
-number of cycles over which the harness and the unit's pipelines become
-functions of the inputs, so that an unreachable start state of the induction
-step is flushed out. ``rec_fifo`` needs 12 cycles for the FIFO state and the
-picked record, ``regs`` 3 cycles for the registered APB decode, ``tod`` 10
-cycles for the seven-stage increment pipeline and the two-cycle TOD
-accumulator, ``tod_delay`` 14 cycles for the 12-stage delay line, and
-``txts_edit`` 15 cycles for the 13-cycle delay line. The proofs across
-unrelated clocks use ``abc pdr`` with ``multiclock on``, which needs no depth
-because it finds its own inductive invariant. Covers are bounded model checks
-at the depth given in each ``.sby`` file.
+The proofs by k-induction use ``smtbmc`` with yices. Their depth is the number
+of cycles over which the harness and the unit's pipelines become functions of
+the inputs, so that an unreachable start state of the induction step is
+flushed out. ``rec_fifo`` needs 12 cycles for the FIFO state and the picked
+record, ``regs`` 3 cycles for the registered APB decode, and ``txts_edit`` 15
+cycles for the 13-cycle delay line. The TOD proofs are deeper than their
+induction steps need, so that the base case reaches their main property. An
+assertion in a clocked block of a harness is checked one step after the cycle
+it samples. The base case of ``tod`` is therefore 10 steps deep to reach the
+first two checks of ``a_advance`` (7 cycles after reset), that of
+``tod_delay`` 17 steps for the first check of ``a_current`` (14 cycles after
+reset) and that of ``tod_slew`` 6 steps for the first check of ``a_share`` (3
+cycles after reset). Their induction steps close after 5, 15 and 3 steps. The
+proofs across unrelated clocks use ``abc pdr`` with ``multiclock on``, which
+needs no depth because it finds its own inductive invariant. Covers are
+bounded model checks at the depth given in each ``.sby`` file.
 
 Results
 ~~~~~~~
 
 The table gives the last run of each proof on this machine while it was
-shared with other jobs, so wall times are long against CPU times. The prove
+shared with other jobs, so wall times are long against CPU times. The three
+TOD rows come from ``dv/formal/run.sh`` on commit f541e80. The prove
 and cover figures are wall and CPU seconds. ``make formal-ci`` runs the proofs
 marked CI, each under three minutes of CPU, and ``make formal`` runs all of
 them.
@@ -2311,21 +2345,21 @@ Proof           Engine   Depth  Prove         Prove (s)       Cover (s)    Plant
 ``txts_edit``   yices    15     PASS          430.7 / 232.7   44.2 / 27.4  ``edit_leak``             no
                                                                            (``a_octet``), in the
                                                                            induction
-``tod``         yices    10     TIMEOUT       1800.2 / 411.5  7.8 / 4.0    ``tod_lost_carry``,       no
-                                                                           not finished
-``tod_delay``   yices    14     not finished                               ``tod_short_delay``,      no
-                                                                           not run
+``tod``         yices    10     PASS          63.9 / 34.5     13.1 / 7.3   ``tod_lost_carry``        yes
+                                                                           (``a_lead_ns``),
+                                                                           ``tod_lost_second``
+                                                                           (``a_advance``)
+``tod_delay``   yices    17     PASS          15.6 / 7.7      15.5 / 7.8   ``tod_short_delay``       yes
+                                                                           (``a_current``)
+``tod_slew``    yices    6      PASS          15.9 / 8.5      3.5 / 1.6    ``tod_slew_no_room``      yes
+                                                                           (``a_share``)
 ==============  =======  =====  ============  ==============  ===========  ========================  ===
 
-``tod`` did not finish within the 1800 s limit, so the advance of the TOD is
-not proved, and the run of ``tod_delay`` was stopped after its base case had
-passed 12 of its 14 steps. The planted fault ``tod_lost_carry`` passed the
-10-step base case of ``tod`` and was stopped in the induction, so this proof is
-not yet shown to be able to fail. Its base case passed all 10 steps, so no trace of up to 10 cycles
-breaks it, and ``a_advance`` in ``mto_tod_chk`` checks it in every simulation
-(``make unit-tod``, 719,980 checks passed). A fault whose base case lies
-deeper than the proof depth makes the induction step fail without a trace
-(UNKNOWN), which also stops the proof.
+Every planted fault of the TOD proofs is caught by the base case with a
+trace. ``tod_lost_carry`` drops the fraction carry from the nanoseconds that
+stay within the second, which first shows as a leading TOD at 10^9 ns.
+``tod_lost_second`` drops the seconds carry of a nanoseconds wrap, which only
+``a_advance`` sees.
 
 The SystemVerilog checkers bound in simulation hold the same properties as
 concurrent assertions, so every unit test and top-level test checks them too:
@@ -2335,8 +2369,9 @@ and ``a_valid_is_pulse`` in ``mto_sync_word_chk``, ``a_wgray_step``,
 ``a_occupancy`` in ``mto_async_fifo_chk``, ``a_active_snapshot``,
 ``a_shadow_frozen``, ``a_refused_unchanged``, ``a_active_at_epoch``,
 ``a_ready_follows_reset`` and ``a_error_in_access`` in ``mto_regs_chk``,
-``a_advance``, ``a_trim``, ``a_ns_range`` and ``a_current_delayed`` in
-``mto_tod_chk``, ``a_share_cap`` in ``mto_tod_slew_chk``, and
+``a_advance``, ``a_trim``, ``a_ns_range``, ``a_lead_ns_range``,
+``a_current_delayed``, ``a_align_line``, ``a_packet1`` to ``a_packet6`` and
+``a_line_ns`` in ``mto_tod_chk``, ``a_share_cap`` in ``mto_tod_slew_chk``, and
 ``a_ctrl_latency`` and ``a_data_latency`` in ``mto_txts_edit_chk``. The word
 count of the word synchronizer and the word order of the asynchronous FIFO are
 not checked in simulation, because a reset in traffic may legally deliver or
