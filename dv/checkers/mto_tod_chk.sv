@@ -169,22 +169,22 @@ module mto_tod_chk #(
 
   // Split each expected packet into a fraction with its carry, and ns and
   // seconds brought below one second
-  logic        [ 48:0] pkt_frac   [3:7];
-  logic signed [ 31:0] pkt_ns_raw [3:7];
-  logic signed [ 31:0] pkt_ns     [4:7];
-  logic        [ 47:0] pkt_sec    [4:7];
+  logic        [ 48:0] packet_frac   [3:7];
+  logic signed [ 31:0] packet_ns_raw [3:7];
+  logic signed [ 31:0] packet_ns     [4:7];
+  logic        [ 47:0] packet_sec    [4:7];
 
   always_comb begin
     for (int k = 3; k <= 7; k++) begin
-      pkt_frac[k]   = 49'(exp_delta[k][47:0]) + 49'(exp_frac[k]);
-      pkt_ns_raw[k] = 32'($signed(exp_delta[k][56:48])) + 32'(exp_ns[k]);
+      packet_frac[k]   = 49'(exp_delta[k][47:0]) + 49'(exp_frac[k]);
+      packet_ns_raw[k] = 32'($signed(exp_delta[k][56:48])) + 32'(exp_ns[k]);
     end
     for (int k = 4; k <= 7; k++) begin
-      pkt_ns[k]  = pkt_ns_raw[k] + $signed({31'd0, pkt_frac[k][48]});
-      pkt_sec[k] = exp_sec[k];
-      if (pkt_ns[k] >= 32'sd1000000000) begin
-        pkt_ns[k]  = pkt_ns[k] - 32'sd1000000000;
-        pkt_sec[k] = exp_sec[k] + 1'b1;
+      packet_ns[k]  = packet_ns_raw[k] + $signed({31'd0, packet_frac[k][48]});
+      packet_sec[k] = exp_sec[k];
+      if (packet_ns[k] >= 32'sd1000000000) begin
+        packet_ns[k]  = packet_ns[k] - 32'sd1000000000;
+        packet_sec[k] = exp_sec[k] + 1'b1;
       end
     end
   end
@@ -196,8 +196,8 @@ module mto_tod_chk #(
   logic        [125:0] lead_exp;
 
   always_comb begin
-    frac_sum = 49'(lead_prev[47:0]) + 49'(pkt_frac[7][47:0]);
-    ns_sum = 34'(lead_prev[77:48]) + 34'(pkt_ns[7]) + 34'(frac_sum[48]);
+    frac_sum = 49'(lead_prev[47:0]) + 49'(packet_frac[7][47:0]);
+    ns_sum = 34'(lead_prev[77:48]) + 34'(packet_ns[7]) + 34'(frac_sum[48]);
     if (ns_sum >= NS_PER_SEC) begin
       ns_norm   = ns_sum - NS_PER_SEC;
       sec_carry = 48'd1;
@@ -208,7 +208,7 @@ module mto_tod_chk #(
       ns_norm   = ns_sum;
       sec_carry = '0;
     end
-    lead_exp = {lead_prev[125:78] + (pkt_sec[7] + sec_carry), ns_norm[29:0], frac_sum[47:0]};
+    lead_exp = {lead_prev[125:78] + (packet_sec[7] + sec_carry), ns_norm[29:0], frac_sum[47:0]};
   end
 
   a_trim :
@@ -225,20 +225,22 @@ module mto_tod_chk #(
   a_packet2 :
   assert property (since_reset >= 2 |-> p2_delta == exp2);
   a_packet3 :
-  assert property (since_reset >= 3 |-> {p3_carry, p3_frac} == pkt_frac[3] &&
-                   $signed(p3_ns) == pkt_ns_raw[3] && p3_sec == exp_sec[3] &&
+  assert property (since_reset >= 3 |-> {p3_carry, p3_frac} == packet_frac[3] &&
+                   $signed(p3_ns) == packet_ns_raw[3] && p3_sec == exp_sec[3] &&
                    p3_jump == exp_jump[3]);
   a_packet4 :
-  assert property (since_reset >= 4 |-> p4_frac == pkt_frac[4][47:0] &&
-                   $signed(p4_ns) == pkt_ns[4] && p4_sec == pkt_sec[4] && p4_jump == exp_jump[4]);
+  assert property (since_reset >= 4 |-> p4_frac == packet_frac[4][47:0] &&
+                   $signed(p4_ns) == packet_ns[4] && p4_sec == packet_sec[4] &&
+                   p4_jump == exp_jump[4]);
   a_packet5 :
-  assert property (since_reset >= 5 |-> $signed(p5_ns) == pkt_ns[5] &&
-                   $signed(p5_ns_down) == pkt_ns[5] - 32'sd1000000000 &&
-                   $signed(p5_ns_up) == pkt_ns[5] + 32'sd1000000000 && p5_sec == pkt_sec[5] &&
-                   p5_jump == exp_jump[5]);
+  assert property (since_reset >= 5 |-> $signed(p5_ns) == packet_ns[5] &&
+                   $signed(p5_ns_down) == packet_ns[5] - 32'sd1000000000 &&
+                   $signed(p5_ns_up) == packet_ns[5] + 32'sd1000000000 &&
+                   p5_sec == packet_sec[5] && p5_jump == exp_jump[5]);
   a_packet6 :
-  assert property (since_reset >= 6 |-> p6_sec == pkt_sec[6] && p6_sec_down == pkt_sec[6] - 1'b1 &&
-                   p6_sec_up == pkt_sec[6] + 1'b1 && p6_jump == exp_jump[6]);
+  assert property (since_reset >= 6 |-> p6_sec == packet_sec[6] &&
+                   p6_sec_down == packet_sec[6] - 1'b1 && p6_sec_up == packet_sec[6] + 1'b1 &&
+                   p6_jump == exp_jump[6]);
 
   // Every TOD on its way to the current output is below one second
   for (genvar k = 1; k <= LEAD; k++) begin : g_line

@@ -178,22 +178,22 @@ module fv_tod #(
 
   // Split each expected packet into a fraction with its carry, and ns and
   // seconds brought below one second
-  logic [48:0] pkt_frac[3:7];
-  logic signed [31:0] pkt_ns_raw[3:7];
-  logic signed [31:0] pkt_ns[4:7];
-  logic [SEC_W-1:0] pkt_sec[4:7];
+  logic [48:0] packet_frac[3:7];
+  logic signed [31:0] packet_ns_raw[3:7];
+  logic signed [31:0] packet_ns[4:7];
+  logic [SEC_W-1:0] packet_sec[4:7];
 
   always_comb begin
     for (int k = 3; k <= 7; k++) begin
-      pkt_frac[k] = 49'(exp_delta[k][47:0]) + 49'(exp_frac[k]);
-      pkt_ns_raw[k] = 32'($signed(exp_delta[k][DELTA_W-1:48])) + 32'(exp_ns[k]);
+      packet_frac[k] = 49'(exp_delta[k][47:0]) + 49'(exp_frac[k]);
+      packet_ns_raw[k] = 32'($signed(exp_delta[k][DELTA_W-1:48])) + 32'(exp_ns[k]);
     end
     for (int k = 4; k <= 7; k++) begin
-      pkt_ns[k]  = pkt_ns_raw[k] + $signed({31'd0, pkt_frac[k][48]});
-      pkt_sec[k] = exp_sec[k];
-      if (pkt_ns[k] >= SECOND) begin
-        pkt_ns[k]  = pkt_ns[k] - SECOND;
-        pkt_sec[k] = exp_sec[k] + 1'b1;
+      packet_ns[k]  = packet_ns_raw[k] + $signed({31'd0, packet_frac[k][48]});
+      packet_sec[k] = exp_sec[k];
+      if (packet_ns[k] >= SECOND) begin
+        packet_ns[k]  = packet_ns[k] - SECOND;
+        packet_sec[k] = exp_sec[k] + 1'b1;
       end
     end
   end
@@ -205,8 +205,8 @@ module fv_tod #(
   wire [SEC_W-1:0] prev_sec = lead_prev[TOD_W-1-:SEC_W];
   wire [NS_W-1:0] prev_ns = lead_prev[48+:NS_W];
   wire [47:0] prev_frac = lead_prev[47:0];
-  wire [48:0] frac_sum = 49'(prev_frac) + 49'(pkt_frac[7][47:0]);
-  wire signed [33:0] ns_sum = 34'(prev_ns) + 34'(pkt_ns[7]) + 34'(frac_sum[48]);
+  wire [48:0] frac_sum = 49'(prev_frac) + 49'(packet_frac[7][47:0]);
+  wire signed [33:0] ns_sum = 34'(prev_ns) + 34'(packet_ns[7]) + 34'(frac_sum[48]);
   logic signed [33:0] ns_norm;
   logic [SEC_W-1:0] sec_carry;
 
@@ -224,7 +224,7 @@ module fv_tod #(
   end
 
   wire [TOD_W-1:0] lead_exp = {
-    prev_sec + (pkt_sec[7] + sec_carry), ns_norm[NS_W-1:0], frac_sum[47:0]
+    prev_sec + (packet_sec[7] + sec_carry), ns_norm[NS_W-1:0], frac_sum[47:0]
   };
 
   // Advance of the leading TOD
@@ -255,22 +255,22 @@ module fv_tod #(
         if (run >= 2) a_packet2 : assert (dut.p2_delta_reg == exp2);
         if (run >= 3)
           a_packet3 :
-          assert ({dut.p3_carry_reg, dut.p3_frac_reg} == pkt_frac[3] &&
-                  dut.p3_ns_reg == pkt_ns_raw[3] && dut.p3_sec_reg == exp_sec[3] &&
+          assert ({dut.p3_carry_reg, dut.p3_frac_reg} == packet_frac[3] &&
+                  dut.p3_ns_reg == packet_ns_raw[3] && dut.p3_sec_reg == exp_sec[3] &&
                   dut.p3_jump_reg == exp_jump[3]);
         if (run >= 4)
           a_packet4 :
-          assert (dut.p4_frac_reg == pkt_frac[4][47:0] && dut.p4_ns_reg == pkt_ns[4] &&
-                  dut.p4_sec_reg == pkt_sec[4] && dut.p4_jump_reg == exp_jump[4]);
+          assert (dut.p4_frac_reg == packet_frac[4][47:0] && dut.p4_ns_reg == packet_ns[4] &&
+                  dut.p4_sec_reg == packet_sec[4] && dut.p4_jump_reg == exp_jump[4]);
         if (run >= 5)
           a_packet5 :
-          assert (dut.p5_ns_reg == pkt_ns[5] && dut.p5_ns_down_reg == pkt_ns[5] - SECOND &&
-                  dut.p5_ns_up_reg == pkt_ns[5] + SECOND && dut.p5_sec_reg == pkt_sec[5] &&
+          assert (dut.p5_ns_reg == packet_ns[5] && dut.p5_ns_down_reg == packet_ns[5] - SECOND &&
+                  dut.p5_ns_up_reg == packet_ns[5] + SECOND && dut.p5_sec_reg == packet_sec[5] &&
                   dut.p5_jump_reg == exp_jump[5]);
         if (run >= 6)
           a_packet6 :
-          assert (dut.p6_sec_reg == pkt_sec[6] && dut.p6_sec_down_reg == pkt_sec[6] - 1'b1 &&
-                  dut.p6_sec_up_reg == pkt_sec[6] + 1'b1 && dut.p6_jump_reg == exp_jump[6]);
+          assert (dut.p6_sec_reg == packet_sec[6] && dut.p6_sec_down_reg == packet_sec[6] - 1'b1 &&
+                  dut.p6_sec_up_reg == packet_sec[6] + 1'b1 && dut.p6_jump_reg == exp_jump[6]);
       end
     end
 
