@@ -1988,8 +1988,8 @@ mutant rows with a result took 30.6 min of CPU time, with two thirds of the
 compiled objects served from the cache.
 
 The three TOD proofs joined ``make formal-ci`` after that commit. Run on their
-own on commit f541e80 (``dv/formal/run.sh``, one core), their prove and cover
-tasks and planted faults took 124 s of CPU time, which the proofs step of a
+own on commit 1bf27cc (``dv/formal/run.sh``, one core), their prove and cover
+tasks and planted faults took 126 s of CPU time, which the proofs step of a
 CI run adds.
 
 Reference model
@@ -2321,7 +2321,7 @@ Results
 
 The table gives the last run of each proof on this machine while it was
 shared with other jobs, so wall times are long against CPU times. The three
-TOD rows come from ``dv/formal/run.sh`` on commit f541e80. The prove
+TOD rows come from ``dv/formal/run.sh`` on commit 1bf27cc. The prove
 and cover figures are wall and CPU seconds. ``make formal-ci`` runs the proofs
 marked CI, each under three minutes of CPU, and ``make formal`` runs all of
 them.
@@ -2345,13 +2345,13 @@ Proof           Engine   Depth  Prove         Prove (s)       Cover (s)    Plant
 ``txts_edit``   yices    15     PASS          430.7 / 232.7   44.2 / 27.4  ``edit_leak``             no
                                                                            (``a_octet``), in the
                                                                            induction
-``tod``         yices    10     PASS          63.9 / 34.5     13.1 / 7.3   ``tod_lost_carry``        yes
+``tod``         yices    10     PASS          138.3 / 34.8    25.3 / 7.7   ``tod_lost_carry``        yes
                                                                            (``a_lead_ns``),
                                                                            ``tod_lost_second``
                                                                            (``a_advance``)
-``tod_delay``   yices    17     PASS          15.6 / 7.7      15.5 / 7.8   ``tod_short_delay``       yes
+``tod_delay``   yices    17     PASS          28.9 / 7.6      24.3 / 7.4   ``tod_short_delay``       yes
                                                                            (``a_current``)
-``tod_slew``    yices    6      PASS          15.9 / 8.5      3.5 / 1.6    ``tod_slew_no_room``      yes
+``tod_slew``    yices    6      PASS          36.0 / 9.0      7.1 / 2.1    ``tod_slew_no_room``      yes
                                                                            (``a_share``)
 ==============  =======  =====  ============  ==============  ===========  ========================  ===
 
