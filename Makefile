@@ -230,6 +230,7 @@ layout:
 layout-sta:
 	@echo "layout-sta: OpenROAD on $(UNIT), log in $(LAYOUT)/sta.log"
 	@LAYOUT_DIR=$(abspath $(LAYOUT)) UNIT=$(UNIT) MTO_ROOT=$(CURDIR) \
+	  LAYOUT_RETIME=$(if $(RETIME),$$(git rev-parse --short HEAD)) \
 	  openroad -no_splash -exit syn/layout_sta.tcl 2>&1 | tee $(LAYOUT)/sta.log; \
 	  test $${PIPESTATUS[0]} -eq 0
 

@@ -70,13 +70,17 @@ def main():
         commit_file = root / unit / "commit.txt"
         if not commit_file.is_file() or not re.fullmatch(r"[0-9a-f]{7,40}\s*", commit_file.read_text()):
             fail(f"{commit_file} is missing or has no commit")
+        commit = commit_file.read_text().strip()
+        retime_file = root / unit / "retime.txt"
+        if retime_file.is_file():
+            commit += " (STA " + retime_file.read_text().strip() + ")"
         figures = read_signoff(unit, root / unit / "signoff.txt")
         for index, clock in enumerate(CLOCKS.get(unit, ["clk"])):
             first = index == 0
             gray = unit in GRAY_UNITS and first
             none = "n/a" if first else ""
             rows.append([
-                unit if first else "", commit_file.read_text().strip() if first else "",
+                unit if first else "", commit if first else "",
                 f"{figures[('cells',)]:.0f}" if first else "",
                 f"{figures[('flops',)]:.0f}" if first else "",
                 f"{figures[('area',)]:.1f}" if first else "",

@@ -38,7 +38,18 @@ foreach {corner process} {WC SS BC FF} {
 # Read the routed design and its extracted parasitics
 puts "layout-sta: read $results/6_final.odb"
 read_db [need $results/6_final.odb]
-read_sdc [need $results/6_final.sdc]
+# Retime under the unit's constraints of this commit when asked, else take
+# the constraints the flow ran with
+if {[info exists ::env(LAYOUT_RETIME)] && $::env(LAYOUT_RETIME) ne ""} {
+  puts "layout-sta: retime with syn/$unit.sdc of $::env(LAYOUT_RETIME)"
+  read_sdc [need $::env(MTO_ROOT)/syn/$unit.sdc]
+  set channel [open $layout_dir/retime.txt w]
+  puts $channel $::env(LAYOUT_RETIME)
+  close $channel
+} else {
+  read_sdc [need $results/6_final.sdc]
+  file delete $layout_dir/retime.txt
+}
 
 # Apply the unit fanout limit, also to runs whose constraints lacked it
 source $::env(MTO_ROOT)/syn/unit.sdc
