@@ -23,13 +23,21 @@ module fakeregfile_64x64 (
   end
 
   // Register read data
-  // The Liberty view does not say that rdata_out holds while ren_in is low,
-  // so a clock edge without a read leaves it undefined.
+  // The Liberty view does not promise that rdata_out holds while ren_in is
+  // low, nor what a read of the address being written returns, so both
+  // leave it undefined. Verilator turns an X into one value for the whole
+  // run, so there a new random word is drawn each time.
+  wire read_ok = ren_in && !(wen_in && (waddr_in == raddr_in));
+
   always @(posedge rclk) begin
-    if (ren_in) begin
+    if (read_ok) begin
       rdata_reg <= mem[raddr_in];
     end else begin
+`ifdef VERILATOR
+      rdata_reg <= {$urandom, $urandom};
+`else
       rdata_reg <= {64{1'bx}};
+`endif
     end
   end
 
