@@ -292,11 +292,11 @@ were joined at the top level.
      - ``unit-regs`` (the amount), ``unit-exch`` (the rounding).
    * - T11
      - The pending step of a commit was formed one cycle after
-       ``step_valid``, so the first leading TOD value of the new generation
+       ``m_step_valid``, so the first leading TOD value of the new generation
        lacked it and a timestamp taken in that cycle mixed the new latency
        with the old pending step.
      - major
-     - ``step_valid`` and ``pstep_valid`` both come in cycle E + 2 and the
+     - ``m_step_valid`` and ``m_pstep_valid`` both come in cycle E + 2 and the
        TOD holds the generation back by one cycle, so the step, the pending
        step and the new latencies start on one leading value.
      - ``unit-tod``, ``unit-regs`` and ``top-step_epoch``.

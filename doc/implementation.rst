@@ -134,7 +134,7 @@ Results
 
 The default build was measured with ``make synth`` at commit ``dfea1a1``.
 Since then an alias wire was removed from ``mto_regs``, ``mto_sync_fifo``
-copies the RAM read data into its stage register, outputs and widths were
+copies the RAM read data into its stage register, ports and widths were
 renamed (proved equivalent), and ``mto_rxts`` carries fewer parse result
 bits. That run also flattened the units, so its figures are not per unit.
 Every clock meets setup at the slow corner

@@ -208,11 +208,14 @@ the same cycle. ``DEPTH`` must be at least 2.
 registered and is valid only in the cycle after ``rd_en``, so a user must copy
 it when it is needed later. Arrays up to 4,096 bits are flops. Larger ones
 are built from ASAP7 ``fakeregfile_64x64`` macros, as many side by side as ``WIDTH`` needs and
-stacked for ``DEPTH``. A read and a write of one address in one cycle return
-the old data. The macro's write mask is tied to all ones. Its Liberty view
-does not promise that the read data holds while ``ren_in`` is low, so the
-simulation model in ``dv/models`` makes it unknown after every clock edge
-without a read.
+stacked for ``DEPTH``. The macro's write mask is tied to all ones. Its
+Liberty view does not promise that the read data holds while ``ren_in`` is
+low, nor what a read of the address being written in the same cycle returns.
+The simulation model in ``dv/models`` therefore makes the read data unknown
+after every clock edge without a read and after such a read (a new random
+word each time under Verilator). A user must not read an address in the
+cycle in which it is written. ``mto_sync_fifo`` never does, because the RAM
+is empty whenever the two pointers are equal.
 
 ``mto_rec_fifo #(WIDTH = 123, DEPTH = 16)``: the record FIFO with its
 conservation counters. ``clk``, ``rst``, ``s_valid``, ``s_data``, ``pop``,
@@ -946,14 +949,15 @@ includes it.
 Command in cycle v   First value with   Amount
                      the command
 ===================  =================  =====================================
-``trim_valid``       L(v + 8)           ``trim`` (signed 40 bits) replaces
+``s_trim_valid``     L(v + 8)           ``s_trim`` (signed 40 bits) replaces
                                         the rate trim of every later
                                         increment
-``align_valid``      L(v + 10)          move = floor(-``align_move`` x T48 /
+``s_align_valid``    L(v + 10)          move = floor(-``s_align_move`` x T48 /
                                         2^32), once
-``step_valid``       L(v + 5)           step_sec x 10^9 x 2^48 + step_ns x
-                                        2^48 + step_frac x 2^32, once, with
-                                        ``step_sec`` signed
+``s_step_valid``     L(v + 5)           s_step_sec x 10^9 x 2^48 +
+                                        s_step_ns x 2^48 + s_step_frac x
+                                        2^32, once, with ``s_step_sec``
+                                        signed
 Slew share of        L(k + 7)           share(k), once
 cycle k
 Pending share of     L(k + 8)           pshare(k) x 2^16, once
@@ -961,10 +965,10 @@ cycle k
 ===================  =================  =====================================
 
 The alignment move uses the same rounded period as the count, so a move of a
-whole cycle (``align_move`` = 2^32) is exactly one nominal increment. It is
+whole cycle (``s_align_move`` = 2^32) is exactly one nominal increment. It is
 formed by a constant multiply in 16-bit pieces over four cycles.
 
-``step_valid`` comes from ``mto_regs`` in the second cycle in which
+``s_step_valid`` comes from ``mto_regs`` in the second cycle in which
 ``cfg_gen`` shows the generation of the commit (cycle E + 2 of the epoch E
 that applies it). The generation travels with the leading TOD:
 ``tod_la_gen`` in cycle k is ``cfg_gen`` of cycle k - 6, so L(v + 5) is both
@@ -982,9 +986,9 @@ cycle k to k + 1 as follows, with the first matching row:
 ==================  =========================  ===========================
 Condition in k      ``slew_rem`` in k + 1      share(k + 1)
 ==================  =========================  ===========================
-``step_valid``      0                          0
-``slew_valid``      sat64(slew_rem +           0
-                    ``slew_add``)
+``s_step_valid``    0                          0
+``s_slew_valid``    sat64(slew_rem +           0
+                    ``s_slew_add``)
 otherwise           slew_rem - share(k + 1)    clamp(slew_rem, C)
 ==================  =========================  ===========================
 
@@ -1023,6 +1027,18 @@ Signal             Dir  Width  Meaning
 ``hist_pstep``     out  48     Pending step after ``hist_tod``
 ``cfg_slew_max``   in   32     Active ``SLEW_MAX``
 ``cfg_gen``        in   8      Active generation
+``s_slew_valid``   in   1      Slew command from the servo
+``s_slew_add``     in   64     Slew amount in 2^-48 ns, signed
+``s_align_valid``  in   1      Alignment move from the servo
+``s_align_move``   in   32     Move in 2^-32 cycles, signed
+``s_trim_valid``   in   1      Rate trim from the servo
+``s_trim``         in   40     Trim in 2^-48 ns per cycle, signed
+``s_step_valid``   in   1      Commanded step from ``mto_regs``
+``s_step_sec``     in   48     Step seconds, signed
+``s_step_ns``      in   30     Step nanoseconds
+``s_step_frac``    in   16     Step fraction in 2^-16 ns
+``s_pstep_valid``  in   1      Pending step from ``mto_regs``
+``s_pstep_add``    in   64     Pending step amount in 2^-32 ns, signed
 =================  ===  =====  ==========================================
 
 
@@ -1102,7 +1118,7 @@ Signal                  Dir  Width  Meaning
 ``cfg_rx_lat``          in   32P    Active ``RX_LAT`` of every port
 ``cfg_tx_lat``          in   32P    Active ``TX_LAT`` of every port
 ``epoch``               in   1      Epoch pulse from the servo
-``tod_step``            in   1      ``step_valid`` of a commit with a step
+``tod_step``            in   1      ``m_step_valid`` of a commit with a step
 ``reseed``              in   1      Pulse from the servo, re-seeds both gates
                                     of the reference channel
 ``m_ofs_valid``         out  1      Pulse with an accepted offset
@@ -1145,7 +1161,7 @@ channel sent no offset in cycles E' + 1 to E, where E' is the previous epoch
 pulse. These are the cycles from which the servo takes the offset of the same
 epoch (see Update timing), so the epoch that takes the last offset does not
 count and the age is the number of later epochs. The flag sets together with
-the first ``ofs_valid`` (or ``cand_ofs_valid``) after a restart and stays set
+the first ``m_ofs_valid`` (or ``m_cand_ofs_valid``) after a restart and stays set
 while ``EXCH_TIMEOUT`` is zero or the age is below it. When the epoch pulse in
 cycle E brings the age to ``EXCH_TIMEOUT``, the flag is low from cycle E + 3,
 and the next accepted offset sets it again in its own cycle. This is the
@@ -1305,10 +1321,10 @@ consecutive rejections. A sample x (``d`` or ``q``) with gate value G
 3. Otherwise the sample is accepted and the count clears.
 
 A seed or accepted delay sample updates ``mpd_f`` as above. A seed or
-accepted offset sets ``ofs_pred``, ``sts_ofs`` and ``ofs`` to the offset,
-pulses ``ofs_valid`` and counts OFFSETS.
+accepted offset sets ``ofs_pred``, ``sts_ofs`` and ``m_ofs`` to the offset,
+pulses ``m_ofs_valid`` and counts OFFSETS.
 
-Reset, a commanded step (``tod_step``, the ``step_valid`` pulse of the
+Reset, a commanded step (``tod_step``, the ``m_step_valid`` pulse of the
 commit, in cycle m) and a change of the channel's identity restart the
 channel. A step restarts it because every later offset moves by the step, so
 the gates and the delay filter must start again. The identity changes are a
@@ -1376,9 +1392,9 @@ n + 9           ``sts_ofs_big``, ``sts_big_sec``, ``sts_big_ns``
 n + 13          DLY_OUTLIER and RESEED from the delay gate
 n + 14          ``mpd_f`` updated
 n + 15          ``sts_mpd``, ``sts_cand_mpd``
-n + 15          ``ofs_valid``, ``ofs``, ``sts_ofs``, ``sts_ref_valid`` set,
+n + 15          ``m_ofs_valid``, ``m_ofs``, ``sts_ofs``, ``sts_ref_valid`` set,
                 OFS_OUTLIER, OFFSETS and RESEED from the offset gate
-n + 15          ``cand_ofs_valid``, ``sts_cand_ofs``, ``sts_cand_valid`` set
+n + 15          ``m_cand_ofs_valid``, ``sts_cand_ofs``, ``sts_cand_valid`` set
 ==============  ==========================================================
 
 After a restart in cycle m, ``sts_ref_valid`` or ``sts_cand_valid`` is low
@@ -1419,10 +1435,10 @@ Reference port              ``cfg_ref_port`` in cycle E, or in cycle E + 1
 ``link``, ``stopped``,      Of the reference port in cycle E
 ``in_range``
 ``tod_res`` (r)             In cycle E
-``fdet``                    The last one with ``fdet_valid`` of the
+``s_fdet``                  The last one with ``s_fdet_valid`` of the
                             reference port in cycles E' + 1 to E. The epoch
                             has a new ``fdet`` if there is one
-``ofs`` (o)                 The last one with ``ofs_valid`` in cycles E' + 1
+``s_ofs`` (o)               The last one with ``s_ofs_valid`` in cycles E' + 1
                             to E. The epoch has a new offset if there is one
 ``ph_sample``               Whether the reference port had a pulse in
                             cycles E' + 1 to E (the epoch has a phase
@@ -1435,10 +1451,10 @@ Gains, limits, thresholds,  The active bank of cycle E + 1, so a commit
 
 Every result of the update appears in cycle E + 64: the loop registers, the
 state and the ``sts_*`` outputs take their new values at edge E + 64, and
-``slew_valid``, ``align_valid``, ``trim_valid`` and ``exch_reseed`` are
+``m_slew_valid``, ``m_align_valid``, ``m_trim_valid`` and ``exch_reseed`` are
 one-cycle pulses in cycle E + 64. The latency is the same whatever the state
-and the enables. ``trim_valid`` is issued at every epoch with the trim
-register, ``slew_valid`` only when the time loop runs and ``align_valid`` only
+and the enables. ``m_trim_valid`` is issued at every epoch with the trim
+register, ``m_slew_valid`` only when the time loop runs and ``m_align_valid`` only
 when the alignment runs.
 
 A ``REF_PORT`` change is a ``cfg_ref_port`` in cycle E + 1 that differs from
@@ -1567,8 +1583,8 @@ from its average at once::
    I_t     = trim
 
 ``I_f`` and ``sp`` keep their values, and neither the time loop nor the
-alignment runs, so ``slew_valid`` and ``align_valid`` stay low while
-``trim_valid`` still carries the frozen trim.
+alignment runs, so ``m_slew_valid`` and ``m_align_valid`` stay low while
+``m_trim_valid`` still carries the frozen trim.
 
 The exit leads to FLL, as from FREE, with the FFW, ``I_f`` and ``I_t``
 unchanged. The FLL then hands over to PLL under the usual rule, which sets
@@ -1615,7 +1631,7 @@ Alignment uses the ``sp`` from before the update, so e is formed first::
    a  = clamp(gain(ALIGN_GAIN, r), ALIGN_MAX)
    sp = (sp + a) mod 2^32
 
-``align_move`` is a (32 bits signed), and the TOD moves by -a x T.
+``m_align_move`` is a (32 bits signed), and the TOD moves by -a x T.
 
 Time loop (o in 2^-16 ns)::
 
@@ -1752,8 +1768,8 @@ the TOD still to come. From cycle k to k + 1, with the first matching row:
 =====================  ==========================================  ==========
 Condition in k         ``pstep_rem`` in k + 1                      pshare(k + 1)
 =====================  ==========================================  ==========
-``pstep_valid``        sat64(pstep_rem + ``pstep_add``)            0
-``step_valid``         pstep_rem                                   0
+``s_pstep_valid``      sat64(pstep_rem + ``s_pstep_add``)          0
+``s_step_valid``       pstep_rem                                   0
 otherwise              pstep_rem - pshare(k + 1)                   clamp(pstep_rem, Cp)
 =====================  ==========================================  ==========
 
@@ -1776,7 +1792,7 @@ A step leaves the pending step in place. Firmware forms a step from
 ``OFFSET``, which already excludes the pending step, so the pending step is
 still owed after the step.
 
-``pstep_valid`` comes from ``mto_regs`` in the same cycle as ``step_valid``
+``s_pstep_valid`` comes from ``mto_regs`` in the same cycle as ``s_step_valid``
 would (cycle E + 2). ``tod_la_pstep`` in cycle k is floor(P(k) / 2^16), saturated to
 48 bits signed (2^-16 ns), with
 
@@ -1785,8 +1801,8 @@ would (cycle E + 2). ``tod_la_pstep`` in cycle k is floor(P(k) / 2^16), saturate
 
 P(k) is the movement still to come after L(k), with every command up to cycle
 k - 5 included. A step in cycle k - 5 is the last one that reaches L(k), so
-with ``pstep_valid`` in cycle v, L(v + 5) is both the first value of the new
-generation and the first whose pending step includes ``pstep_add``.
+with ``s_pstep_valid`` in cycle v, L(v + 5) is both the first value of the new
+generation and the first whose pending step includes ``s_pstep_add``.
 ``hist_pstep`` is ``tod_la_pstep`` of 28 cycles earlier, so it belongs to
 ``hist_tod``.
 
@@ -1816,11 +1832,11 @@ mean path delay down, an offset after the change can still differ by one LSB
 parity of each sample.
 
 ==========================================  =================================
-Commit                                      ``pstep_add`` (2^-32 ns)
+Commit                                      ``m_pstep_add`` (2^-32 ns)
 ==========================================  =================================
 ``REF_PORT`` unchanged                      -s x 2^16
 ``REF_PORT`` changed, qualified switchover  sat64(-(s + o_c - o_r) x 2^16)
-``REF_PORT`` changed, not qualified         none (``pstep_valid`` stays low)
+``REF_PORT`` changed, not qualified         none (``m_pstep_valid`` stays low)
 ==========================================  =================================
 
 A switchover is qualified when, in cycle E, the old active
@@ -1839,10 +1855,10 @@ With ``REF_PORT`` unchanged, \|s\| is below 2^34, so the amount always fits
 in 64 bits.
 
 ``commit_handover`` is a pulse in cycle E + 1, with ``commit_applied``, for
-every qualified switchover, even when its amount is zero. ``pstep_valid`` is
+every qualified switchover, even when its amount is zero. ``m_pstep_valid`` is
 a pulse in cycle E + 2, one cycle after ``commit_applied``, with
-``pstep_add`` in the same cycle, and it is raised only when the amount is not
-zero. ``step_valid`` of a commit that carries ``COMMIT.step`` comes in the
+``m_pstep_add`` in the same cycle, and it is raised only when the amount is not
+zero. ``m_step_valid`` of a commit that carries ``COMMIT.step`` comes in the
 same cycle, and the TOD holds the generation back by one cycle to match, so
 the first leading value of the new generation has the step, the new pending
 step and the new latencies together.
@@ -1923,7 +1939,7 @@ status. The register map is ``registers.csv``. The active bank leaves the
 unit as named ``cfg_*`` signals with the widths of their fields, including
 ``cfg_cand_en``, ``cfg_cand_port`` and ``cfg_cand_master_id`` (80 bits, as
 ``cfg_master_id``). ``mto_regs`` also drives ``cfg_gen`` (the low 8 bits of
-``GEN``), ``step_valid`` and the step amount, and forms the pending step of
+``GEN``), ``m_step_valid`` and the step amount, and forms the pending step of
 each commit (``mto_regs_pstep``).
 
 ======================  ====  ==========  ======================================
@@ -2027,13 +2043,13 @@ e + 1      New active bank, ``cfg_gen`` and ``GEN`` incremented,
            ``commit_applied`` high for one cycle, ``pending`` clear and
            ``applied`` set. ``commit_handover`` is high for this cycle
            for a qualified switchover.
-e + 2      ``step_valid`` when ``COMMIT.step`` was set, and
-           ``pstep_valid`` and ``pstep_add`` when the commit has a
+e + 2      ``m_step_valid`` when ``COMMIT.step`` was set, and
+           ``m_pstep_valid`` and ``m_pstep_add`` when the commit has a
            pending step (see Forming the pending step)
 =========  ==============================================================
 
-``step_sec``, ``step_ns`` and ``step_frac`` hold the active ``STEP_*``
-values at all times, so you only sample them with ``step_valid``.
+``m_step_sec``, ``m_step_ns`` and ``m_step_frac`` hold the active ``STEP_*``
+values at all times, so you only sample them with ``m_step_valid``.
 
 Both banks reset to the reset column of the table. ``DGL_WIN`` resets to
 2^(N-6) of the built N, which is the window the closed-loop tests use,

@@ -47,7 +47,9 @@ module mto_ddmtd #(
   localparam WIDE_W = N + 6;
   localparam PER_W = N + 6;
   localparam AGE_W = 16;
-  localparam WORD_W = 1 + PER_W + AGE_W + 32;
+  localparam PH_W = `MTO_PH_W;
+  localparam FDET_W = `MTO_FDET_W;
+  localparam WORD_W = 1 + PER_W + AGE_W + PH_W;
   localparam WIN_W = N + 4;
   localparam [N-1:0] MOD_LAST = {{(N - 1) {1'b1}}, 1'b0};
   localparam [15:0] WIN_RESET = 16'd16;
@@ -257,17 +259,17 @@ module mto_ddmtd #(
           .PER_W (PER_W),
           .AGE_W (AGE_W)
       ) u_phase (
-          .hclk      (hclk),
-          .hrst      (hrst),
-          .edge_valid(edge_valid),
-          .edge_tag  (edge_tag),
-          .edge_wide (edge_wide),
-          .clk_tag_ok(clk_tag_ok_reg),
-          .clk_tag   (clk_tag_reg),
-          .count_wide(count_wide_reg),
-          .m_valid   (word_valid),
-          .m_ready   (word_ready),
-          .m_data    (word_data)
+          .hclk        (hclk),
+          .hrst        (hrst),
+          .s_edge_valid(edge_valid),
+          .s_edge_tag  (edge_tag),
+          .s_edge_wide (edge_wide),
+          .clk_tag_ok  (clk_tag_ok_reg),
+          .clk_tag     (clk_tag_reg),
+          .count_wide  (count_wide_reg),
+          .m_valid     (word_valid),
+          .m_ready     (word_ready),
+          .m_data      (word_data)
       );
 
       mto_sync_word #(
@@ -299,12 +301,12 @@ module mto_ddmtd #(
           .clk         (clk),
           .rst         (rst),
           .s_valid     (smp_valid),
-          .s_period    (smp_data[AGE_W+32+:PER_W]),
+          .s_period    (smp_data[AGE_W+PH_W+:PER_W]),
           .s_period_ok (smp_data[WORD_W-1]),
           .rx_inc      (rx_inc),
           .stopped     (stopped[p]),
           .window_end  (window_end_reg),
-          .m_fdet      (m_fdet[32*p+:32]),
+          .m_fdet      (m_fdet[FDET_W*p+:FDET_W]),
           .m_fdet_valid(m_fdet_valid[p]),
           .in_range    (in_range[p])
       );
@@ -318,12 +320,12 @@ module mto_ddmtd #(
           .clk         (clk),
           .rst         (rst),
           .s_valid     (smp_valid),
-          .s_phase     (smp_data[31:0]),
-          .s_age       (smp_data[32+:AGE_W]),
-          .s_period    (smp_data[AGE_W+32+:PER_W]),
+          .s_phase     (smp_data[PH_W-1:0]),
+          .s_age       (smp_data[PH_W+:AGE_W]),
+          .s_period    (smp_data[AGE_W+PH_W+:PER_W]),
           .s_period_ok (smp_data[WORD_W-1]),
-          .fdet        (m_fdet[32*p+:32]),
-          .fdet_valid  (m_fdet_valid[p]),
+          .s_fdet      (m_fdet[FDET_W*p+:FDET_W]),
+          .s_fdet_valid(m_fdet_valid[p]),
           .in_range    (in_range[p]),
           .stopped     (stopped[p]),
           .phase       (phase),

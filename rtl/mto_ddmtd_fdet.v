@@ -1,22 +1,27 @@
 // DDMTD frequency detector of one port
 
+`include "mto_defs.vh"
+
 module mto_ddmtd_fdet #(
     parameter LOG2N = 14,
     parameter PER_W = 20
 ) (
-    input  wire             clk,
-    input  wire             rst,
-    input  wire             s_valid,
-    input  wire [PER_W-1:0] s_period,
-    input  wire             s_period_ok,
-    input  wire [      2:0] rx_inc,
-    input  wire             stopped,
-    input  wire             window_end,
-    output wire [     31:0] m_fdet,
-    output wire             m_fdet_valid,
-    output wire             in_range
+    input  wire                   clk,
+    input  wire                   rst,
+    input  wire                   s_valid,
+    input  wire [      PER_W-1:0] s_period,
+    input  wire                   s_period_ok,
+    input  wire [            2:0] rx_inc,
+    input  wire                   stopped,
+    input  wire                   window_end,
+    output wire [`MTO_FDET_W-1:0] m_fdet,
+    output wire                   m_fdet_valid,
+    output wire                   in_range
 );
 
+  localparam FDET_W = `MTO_FDET_W;
+  localparam [FDET_W-1:0] FDET_MAX = {1'b0, {(FDET_W - 1) {1'b1}}};
+  localparam [FDET_W-1:0] FDET_MIN = {1'b1, {(FDET_W - 1) {1'b0}}};
   localparam SHIFT = 40 - LOG2N;
   localparam DIV_W = LOG2N + 7 + SHIFT;
   localparam STEP_W = $clog2(DIV_W + 1);
@@ -31,8 +36,8 @@ module mto_ddmtd_fdet #(
   localparam signed [DEV_W-1:0] PROOF_MIN = 3;
   localparam BEAT_W = LOG2N + 4;
   localparam [LOG2N+6:0] MOD2 = {6'd0, {LOG2N{1'b1}}, 1'b0};
-  localparam signed [31:0] RANGE_LO = -(3 << (38 - LOG2N));
-  localparam signed [31:0] RANGE_HI = 1 << (40 - LOG2N);
+  localparam signed [FDET_W-1:0] RANGE_LO = -(3 << (38 - LOG2N));
+  localparam signed [FDET_W-1:0] RANGE_HI = 1 << (40 - LOG2N);
   localparam HOLD_W = 8;
   localparam [HOLD_W-1:0] HOLD_CYCLES = 8'd128;
   localparam [1:0] FRESH_DONE = 2'd2;
@@ -146,8 +151,8 @@ module mto_ddmtd_fdet #(
   wire [WIDE_DEV_W-1:0] dev_wide = {{(36 - LOG2N) {verdict_dev_reg[DEV_W-1]}}, verdict_dev_reg} <<
       (36 - LOG2N);
   wire dev_neg = verdict_dev_reg[DEV_W-1];
-  wire dev_big = dev_neg ? !(&dev_wide[WIDE_DEV_W-1:31]) : |dev_wide[WIDE_DEV_W-1:31];
-  wire [31:0] fdet_count = !dev_big ? dev_wide[31:0] : dev_neg ? 32'h8000_0000 : 32'h7FFF_FFFF;
+  wire dev_big = dev_neg ? !(&dev_wide[WIDE_DEV_W-1:FDET_W-1]) : |dev_wide[WIDE_DEV_W-1:FDET_W-1];
+  wire [FDET_W-1:0] fdet_count = !dev_big ? dev_wide[FDET_W-1:0] : dev_neg ? FDET_MIN : FDET_MAX;
 
   // Skip the two samples after a stop. The first one's period spans the stop
   // and the second may start at an edge made by the clock starting again.
@@ -219,9 +224,9 @@ module mto_ddmtd_fdet #(
   end
 
   // Sign and saturate
-  wire              quot_big = |quotient_reg[DIV_W-1:31];
-  wire [      31:0] quot_pos = quot_big ? 32'h7FFF_FFFF : {1'b0, quotient_reg[30:0]};
-  wire [      31:0] quot_neg = quot_big ? 32'h8000_0000 : -{1'b0, quotient_reg[30:0]};
+  wire              quot_big = |quotient_reg[DIV_W-1:FDET_W-1];
+  wire [FDET_W-1:0] quot_pos = quot_big ? FDET_MAX : {1'b0, quotient_reg[FDET_W-2:0]};
+  wire [FDET_W-1:0] quot_neg = quot_big ? FDET_MIN : -{1'b0, quotient_reg[FDET_W-2:0]};
 
   // Lose the range without beats or RX cycles
   reg  [BEAT_W-1:0] beat_age_reg;
@@ -237,16 +242,16 @@ module mto_ddmtd_fdet #(
 
   // Take a beat result only while the side still allows it. A count result
   // clears the band because it comes from a port without usable beats.
-  reg [31:0] fdet_reg;
-  reg        fdet_valid_reg;
-  reg        band_reg;
-  reg        in_range_reg;
+  reg [FDET_W-1:0] fdet_reg;
+  reg              fdet_valid_reg;
+  reg              band_reg;
+  reg              in_range_reg;
 
   assign beat_take = done_reg && beat_ok && !count_out_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      fdet_reg       <= 32'd0;
+      fdet_reg       <= {FDET_W{1'b0}};
       fdet_valid_reg <= 1'b0;
       band_reg       <= 1'b0;
       in_range_reg   <= 1'b0;

@@ -1,26 +1,29 @@
 // DDMTD phase and beat period of one port
 
+`include "mto_defs.vh"
+
 module mto_ddmtd_phase #(
     parameter LOG2N  = 14,
     parameter WIDE_W = 20,
     parameter PER_W  = 20,
     parameter AGE_W  = 16
 ) (
-    input  wire                        hclk,
-    input  wire                        hrst,
-    input  wire                        edge_valid,
-    input  wire [             LOG2N:0] edge_tag,
-    input  wire [            WIDE_W:0] edge_wide,
-    input  wire                        clk_tag_ok,
-    input  wire [             LOG2N:0] clk_tag,
-    input  wire [          WIDE_W-1:0] count_wide,
-    output wire                        m_valid,
-    input  wire                        m_ready,
-    output wire [1+PER_W+AGE_W+32-1:0] m_data
+    input  wire                               hclk,
+    input  wire                               hrst,
+    input  wire                               s_edge_valid,
+    input  wire [                    LOG2N:0] s_edge_tag,
+    input  wire [                   WIDE_W:0] s_edge_wide,
+    input  wire                               clk_tag_ok,
+    input  wire [                    LOG2N:0] clk_tag,
+    input  wire [                 WIDE_W-1:0] count_wide,
+    output wire                               m_valid,
+    input  wire                               m_ready,
+    output wire [1+PER_W+AGE_W+`MTO_PH_W-1:0] m_data
 );
 
   localparam [LOG2N:0] MOD2 = {{LOG2N{1'b1}}, 1'b0};
   localparam SINCE_W = LOG2N + 4;
+  localparam PH_W = `MTO_PH_W;
   localparam [AGE_W-1:0] AGE_MAX = {AGE_W{1'b1}};
 
   // Count helper cycles since the last beat edge
@@ -28,7 +31,7 @@ module mto_ddmtd_phase #(
   wire               since_full = &since_reg;
 
   always @(posedge hclk) begin
-    if (hrst || edge_valid) begin
+    if (hrst || s_edge_valid) begin
       since_reg <= {SINCE_W{1'b0}};
     end else if (!since_full) begin
       since_reg <= since_reg + 1'b1;
@@ -36,14 +39,14 @@ module mto_ddmtd_phase #(
   end
 
   // Take phase against latest core clock tag, modulo 2(2^N - 1) half cycles
-  wire [LOG2N+1:0] phase_raw = {1'b0, edge_tag} - {1'b0, clk_tag};
+  wire [LOG2N+1:0] phase_raw = {1'b0, s_edge_tag} - {1'b0, clk_tag};
   wire [  LOG2N:0] phase_mod = phase_raw[LOG2N+1] ? phase_raw[LOG2N:0] + MOD2 : phase_raw[LOG2N:0];
 
   // Measure beat period and edge age in half helper cycles
   reg              prev_ok_reg;
   reg  [PER_W-1:0] prev_wide_reg;
-  wire [PER_W-1:0] period_full = edge_wide[PER_W-1:0] - prev_wide_reg;
-  wire [ WIDE_W:0] age_full = {count_wide, 1'b0} - edge_wide;
+  wire [PER_W-1:0] period_full = s_edge_wide[PER_W-1:0] - prev_wide_reg;
+  wire [ WIDE_W:0] age_full = {count_wide, 1'b0} - s_edge_wide;
 
   reg              stage_valid_reg;
   reg  [  LOG2N:0] stage_phase_reg;
@@ -56,13 +59,13 @@ module mto_ddmtd_phase #(
       prev_ok_reg     <= 1'b0;
       stage_valid_reg <= 1'b0;
     end else begin
-      if (edge_valid) begin
+      if (s_edge_valid) begin
         prev_ok_reg <= 1'b1;
       end
-      stage_valid_reg <= edge_valid && clk_tag_ok;
+      stage_valid_reg <= s_edge_valid && clk_tag_ok;
     end
-    if (edge_valid) begin
-      prev_wide_reg <= edge_wide[PER_W-1:0];
+    if (s_edge_valid) begin
+      prev_wide_reg <= s_edge_wide[PER_W-1:0];
     end
     stage_phase_reg     <= phase_mod;
     stage_period_reg    <= period_full;
@@ -79,7 +82,7 @@ module mto_ddmtd_phase #(
 
   // Hold the word until the crossing takes it, ageing it meanwhile
   reg              hold_valid_reg;
-  reg  [     31:0] hold_phase_reg;
+  reg  [ PH_W-1:0] hold_phase_reg;
   reg  [PER_W-1:0] hold_period_reg;
   reg              hold_period_ok_reg;
   reg  [AGE_W-1:0] hold_age_reg;

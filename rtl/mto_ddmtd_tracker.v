@@ -11,12 +11,12 @@ module mto_ddmtd_tracker #(
     input  wire                       clk,
     input  wire                       rst,
     input  wire                       s_valid,
-    input  wire [               31:0] s_phase,
+    input  wire [      `MTO_PH_W-1:0] s_phase,
     input  wire [          AGE_W-1:0] s_age,
     input  wire [          PER_W-1:0] s_period,
     input  wire                       s_period_ok,
-    input  wire [               31:0] fdet,
-    input  wire                       fdet_valid,
+    input  wire [    `MTO_FDET_W-1:0] s_fdet,
+    input  wire                       s_fdet_valid,
     input  wire                       in_range,
     input  wire                       stopped,
     output wire [  `MTO_TRK_PH_W-1:0] phase,
@@ -27,6 +27,9 @@ module mto_ddmtd_tracker #(
 
   localparam PHASE_W = `MTO_TRK_PH_W;
   localparam RATE_W = `MTO_TRK_RATE_W;
+  localparam PH_W = `MTO_PH_W;
+  localparam FDET_W = `MTO_FDET_W;
+  localparam [FDET_W-1:0] FDET_MIN = {1'b1, {(FDET_W - 1) {1'b0}}};
   localparam BETA_EXT = RATE_W - PHASE_W + LOG2N + 4;
 
   // Age of a sample in 2^-4 core cycles
@@ -61,7 +64,7 @@ module mto_ddmtd_tracker #(
   reg  [    A_W-1:0] mul_plier_reg;
   reg  [  ACC_W-1:0] mul_cand_reg;
   reg  [  ACC_W-1:0] mul_acc_reg;
-  reg  [       31:0] smp_phase_reg;
+  reg  [   PH_W-1:0] smp_phase_reg;
   reg                mul_done_reg;
 
   wire               take = s_valid && age_ok && !mul_busy_reg && !mul_done_reg;
@@ -106,7 +109,7 @@ module mto_ddmtd_tracker #(
     end else begin
       res_valid_reg <= mul_done_reg;
     end
-    res_reg <= {smp_phase_reg, 16'd0} + mul_acc_reg[ACC_W-1:4] - phase_reg;
+    res_reg <= {smp_phase_reg, {(PHASE_W - PH_W) {1'b0}}} + mul_acc_reg[ACC_W-1:4] - phase_reg;
   end
 
   wire res_small = (res_reg[PHASE_W-1-:3] == 3'b000) || (res_reg[PHASE_W-1-:3] == 3'b111);
@@ -120,8 +123,8 @@ module mto_ddmtd_tracker #(
   // Seed the rate from the detector (rate = -d)
   reg seed_ok_reg;
   reg [RATE_W-1:0] seed_reg;
-  wire [RATE_W-1:0] seed_new = (fdet == 32'h8000_0000) ? {1'b0, {(RATE_W - 1) {1'b1}}} :
-      -{fdet, {(RATE_W - 32) {1'b0}}};
+  wire [RATE_W-1:0] seed_new = (s_fdet == FDET_MIN) ? {1'b0, {(RATE_W - 1) {1'b1}}} :
+      -{s_fdet, {(RATE_W - FDET_W) {1'b0}}};
 
   always @(posedge clk) begin
     if (rst) begin
@@ -129,7 +132,7 @@ module mto_ddmtd_tracker #(
       seed_reg    <= {RATE_W{1'b0}};
     end else if (restart) begin
       seed_ok_reg <= 1'b0;
-    end else if (fdet_valid) begin
+    end else if (s_fdet_valid) begin
       seed_ok_reg <= 1'b1;
       seed_reg    <= seed_new;
     end
@@ -140,7 +143,7 @@ module mto_ddmtd_tracker #(
   // old rate, so it is off by the rate step times the age of the sample.
   // The seed is -fdet, so the step is the negated sum of fdet and the rate.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [RATE_W-1:0] seed_gap = {fdet, {(RATE_W - 32) {1'b0}}} + rate_reg;
+  wire [RATE_W-1:0] seed_gap = {s_fdet, {(RATE_W - FDET_W) {1'b0}}} + rate_reg;
   /* verilator lint_on UNUSEDSIGNAL */
   wire seed_far = seed_gap[RATE_W-1] ? !(&seed_gap[RATE_W-2:RATE_W+2-LOG2N]) :
       |seed_gap[RATE_W-2:RATE_W+2-LOG2N];
@@ -200,7 +203,7 @@ module mto_ddmtd_tracker #(
           rate_next = seed_reg;
         end
       end
-    end else if (fdet_valid && good_reg != GOOD_SAMPLES) begin
+    end else if (s_fdet_valid && good_reg != GOOD_SAMPLES) begin
       rate_next   = seed_new;
       seeded_next = 1'b1;
       if (!seeded_reg) begin
@@ -235,7 +238,7 @@ module mto_ddmtd_tracker #(
     if (rst) begin
       seed_jump_reg <= 1'b0;
     end else begin
-      seed_jump_reg <= fdet_valid && good_reg != GOOD_SAMPLES && seeded_reg && seed_far &&
+      seed_jump_reg <= s_fdet_valid && good_reg != GOOD_SAMPLES && seeded_reg && seed_far &&
           !restart && !gap_over && !res_valid_reg;
     end
   end

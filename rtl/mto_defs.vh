@@ -102,6 +102,8 @@
 `define MTO_HREC_DOMAIN 106:99
 `define MTO_HREC_SEQ_ID 122:107
 
+// Record FIFO level, up to 64 entries
+`define MTO_LEVEL_W 7
 // TOD pipeline depths in core cycles
 `define MTO_TX_LA 12
 `define MTO_HIST_D 16
@@ -126,6 +128,10 @@
 `define MTO_TRIM_W 40
 `define MTO_OFS_W 64
 `define MTO_GAIN_W 23
+// TOD commands, slew in 2^-48 ns, alignment move in 2^-32 cycle, pending step in 2^-32 ns
+`define MTO_SLEW_W 64
+`define MTO_ALIGN_W 32
+`define MTO_PEND_W 64
 
 // Servo states, as read in SERVO_STS.STATE
 `define MTO_ST_W 3

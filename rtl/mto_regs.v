@@ -77,8 +77,8 @@ module mto_regs #(
     output wire [   `MTO_NS_W-1:0] m_step_ns,
     output wire [`MTO_TFRAC_W-1:0] m_step_frac,
 
-    output wire        m_pstep_valid,
-    output wire [63:0] m_pstep_add,
+    output wire                   m_pstep_valid,
+    output wire [`MTO_PEND_W-1:0] m_pstep_add,
 
     input wire [`MTO_SEC_W-1:0] tod_sec,
     input wire [ `MTO_NS_W-1:0] tod_ns,
@@ -93,7 +93,7 @@ module mto_regs #(
     input wire [          `MTO_TRIM_W-1:0] sts_trim,
     input wire [                     31:0] sts_phase_err,
     input wire [                     31:0] sts_residue,
-    input wire [                     63:0] sts_ofs,
+    input wire [           `MTO_OFS_W-1:0] sts_ofs,
     input wire [                     31:0] sts_mpd,
     input wire                             sts_ofs_big,
     input wire [                     31:0] sts_big_sec,
@@ -104,22 +104,22 @@ module mto_regs #(
     input wire [            NUM_PORTS-1:0] sts_stopped,
     input wire [`MTO_FDET_W*NUM_PORTS-1:0] sts_fdet,
     input wire                             sts_cand_valid,
-    input wire [                     63:0] sts_cand_ofs,
+    input wire [           `MTO_OFS_W-1:0] sts_cand_ofs,
     input wire [                     31:0] sts_cand_mpd,
     input wire                             sts_ref_valid,
-    input wire [                     63:0] pstep_rem,
+    input wire [          `MTO_PEND_W-1:0] pstep_rem,
     input wire                             sts_switchover,
 
     input wire [16*NUM_PORTS-1:0] cnt_inc_port,
     input wire [             9:0] cnt_inc_exch,
     input wire [             9:0] cand_cnt_inc,
 
-    input  wire [`MTO_HREC_W*NUM_PORTS-1:0] rx_fifo_data,
-    input  wire [          7*NUM_PORTS-1:0] rx_fifo_level,
-    output wire [            NUM_PORTS-1:0] rx_fifo_pop,
-    input  wire [`MTO_HREC_W*NUM_PORTS-1:0] tx_fifo_data,
-    input  wire [          7*NUM_PORTS-1:0] tx_fifo_level,
-    output wire [            NUM_PORTS-1:0] tx_fifo_pop,
+    input  wire [ `MTO_HREC_W*NUM_PORTS-1:0] rx_fifo_data,
+    input  wire [`MTO_LEVEL_W*NUM_PORTS-1:0] rx_fifo_level,
+    output wire [             NUM_PORTS-1:0] rx_fifo_pop,
+    input  wire [ `MTO_HREC_W*NUM_PORTS-1:0] tx_fifo_data,
+    input  wire [`MTO_LEVEL_W*NUM_PORTS-1:0] tx_fifo_level,
+    output wire [             NUM_PORTS-1:0] tx_fifo_pop,
 
     output wire irq
 );

@@ -41,16 +41,16 @@ module mto_regs_decode #(
     input wire                             sts_ref_ok,
     input wire [           `MTO_FFW_W-1:0] sts_ffw,
     input wire [          `MTO_TRIM_W-1:0] sts_trim,
-    input wire [                     63:0] sts_ofs,
+    input wire [           `MTO_OFS_W-1:0] sts_ofs,
     input wire [                     31:0] sts_mpd,
     input wire [                     31:0] sts_phase_err,
     input wire [                     31:0] sts_residue,
     input wire [                     31:0] sts_big_sec,
     input wire [                     31:0] sts_big_ns,
     input wire                             sts_cand_valid,
-    input wire [                     63:0] sts_cand_ofs,
+    input wire [           `MTO_OFS_W-1:0] sts_cand_ofs,
     input wire [                     31:0] sts_cand_mpd,
-    input wire [                     63:0] pstep_rem,
+    input wire [          `MTO_PEND_W-1:0] pstep_rem,
     input wire [            NUM_PORTS-1:0] sts_link,
     input wire [            NUM_PORTS-1:0] sts_ph_ok,
     input wire [            NUM_PORTS-1:0] sts_in_range,
@@ -64,10 +64,10 @@ module mto_regs_decode #(
     input  wire [31:0] cnt_word,
     input  wire [ 7:0] cand_count,
 
-    input wire [`MTO_HREC_W*NUM_PORTS-1:0] rx_fifo_data,
-    input wire [          7*NUM_PORTS-1:0] rx_fifo_level,
-    input wire [`MTO_HREC_W*NUM_PORTS-1:0] tx_fifo_data,
-    input wire [          7*NUM_PORTS-1:0] tx_fifo_level,
+    input wire [ `MTO_HREC_W*NUM_PORTS-1:0] rx_fifo_data,
+    input wire [`MTO_LEVEL_W*NUM_PORTS-1:0] rx_fifo_level,
+    input wire [ `MTO_HREC_W*NUM_PORTS-1:0] tx_fifo_data,
+    input wire [`MTO_LEVEL_W*NUM_PORTS-1:0] tx_fifo_level,
 
     output wire [                           31:0] read_data,
     output wire                                   error,
@@ -83,6 +83,7 @@ module mto_regs_decode #(
 
   localparam P = NUM_PORTS;
   localparam MAX_PORTS = 8;
+  localparam LEVEL_W = `MTO_LEVEL_W;
 
   localparam SH_WORDS = `MTO_RM_SH_WORDS;
   localparam PSH_WORDS = `MTO_RM_PSH_WORDS;
@@ -129,8 +130,8 @@ module mto_regs_decode #(
   wire [         32*MAX_PORTS-1:0] fdet_pad;
   wire [`MTO_HREC_W*MAX_PORTS-1:0] rx_data_pad;
   wire [`MTO_HREC_W*MAX_PORTS-1:0] tx_data_pad;
-  wire [          7*MAX_PORTS-1:0] rx_level_pad;
-  wire [          7*MAX_PORTS-1:0] tx_level_pad;
+  wire [    LEVEL_W*MAX_PORTS-1:0] rx_level_pad;
+  wire [    LEVEL_W*MAX_PORTS-1:0] tx_level_pad;
   wire [      PSH_W*MAX_PORTS-1:0] psh_pad;
 
   generate
@@ -142,8 +143,8 @@ module mto_regs_decode #(
       assign fdet_pad     = {{(32 * (MAX_PORTS - P)) {1'b0}}, sts_fdet};
       assign rx_data_pad  = {{(`MTO_HREC_W * (MAX_PORTS - P)) {1'b0}}, rx_fifo_data};
       assign tx_data_pad  = {{(`MTO_HREC_W * (MAX_PORTS - P)) {1'b0}}, tx_fifo_data};
-      assign rx_level_pad = {{(7 * (MAX_PORTS - P)) {1'b0}}, rx_fifo_level};
-      assign tx_level_pad = {{(7 * (MAX_PORTS - P)) {1'b0}}, tx_fifo_level};
+      assign rx_level_pad = {{(LEVEL_W * (MAX_PORTS - P)) {1'b0}}, rx_fifo_level};
+      assign tx_level_pad = {{(LEVEL_W * (MAX_PORTS - P)) {1'b0}}, tx_fifo_level};
       assign psh_pad      = {{(PSH_W * (MAX_PORTS - P)) {1'b0}}, port_shadow};
     end else begin : g_full
       assign link_pad     = sts_link;
@@ -255,8 +256,8 @@ module mto_regs_decode #(
 
     rx_head         = rx_data_pad[`MTO_HREC_W*rec_port+:`MTO_HREC_W];
     tx_head         = tx_data_pad[`MTO_HREC_W*rec_port+:`MTO_HREC_W];
-    rx_present      = |rx_level_pad[7*rec_port+:7];
-    tx_present      = |tx_level_pad[7*rec_port+:7];
+    rx_present      = |rx_level_pad[LEVEL_W*rec_port+:LEVEL_W];
+    tx_present      = |tx_level_pad[LEVEL_W*rec_port+:LEVEL_W];
 
     // Single registers
     case (addr)
@@ -470,7 +471,7 @@ module mto_regs_decode #(
       end
       if (rec_slot == SLOT_RXLVL) begin
         hit                              = 1'b1;
-        prdata_next[`MTO_RM_RXLVL_LEVEL] = rx_level_pad[7*rec_port+:7];
+        prdata_next[`MTO_RM_RXLVL_LEVEL] = rx_level_pad[LEVEL_W*rec_port+:LEVEL_W];
       end
       if (rec_slot[3:2] == SLOT_TXREC) begin
         hit         = 1'b1;
@@ -481,7 +482,7 @@ module mto_regs_decode #(
       end
       if (rec_slot == SLOT_TXLVL) begin
         hit                              = 1'b1;
-        prdata_next[`MTO_RM_TXLVL_LEVEL] = tx_level_pad[7*rec_port+:7];
+        prdata_next[`MTO_RM_TXLVL_LEVEL] = tx_level_pad[LEVEL_W*rec_port+:LEVEL_W];
       end
     end
 

@@ -9,19 +9,19 @@ module mto_regs_irq #(
     input wire clk,
     input wire rst,
 
-    input wire                    epoch,
-    input wire [             2:0] sts_servo_state,
-    input wire                    sts_locked,
-    input wire                    sts_aligned,
-    input wire                    sts_ffw_wait,
-    input wire                    sts_switchover,
-    input wire                    ref_in_range,
-    input wire                    commit_applied,
-    input wire                    commit_refused,
-    input wire [             9:0] cnt_inc_exch,
-    input wire [16*NUM_PORTS-1:0] cnt_inc_port,
-    input wire [ 7*NUM_PORTS-1:0] rx_fifo_level,
-    input wire [ 7*NUM_PORTS-1:0] tx_fifo_level,
+    input wire                              epoch,
+    input wire [                       2:0] sts_servo_state,
+    input wire                              sts_locked,
+    input wire                              sts_aligned,
+    input wire                              sts_ffw_wait,
+    input wire                              sts_switchover,
+    input wire                              ref_in_range,
+    input wire                              commit_applied,
+    input wire                              commit_refused,
+    input wire [                       9:0] cnt_inc_exch,
+    input wire [          16*NUM_PORTS-1:0] cnt_inc_port,
+    input wire [`MTO_LEVEL_W*NUM_PORTS-1:0] rx_fifo_level,
+    input wire [`MTO_LEVEL_W*NUM_PORTS-1:0] tx_fifo_level,
 
     input wire [31:0] status_clear,
     input wire [31:0] fifo_status_clear,
@@ -91,8 +91,8 @@ module mto_regs_irq #(
   generate
     for (g = 0; g < MAX_PORTS; g = g + 1) begin : g_port
       if (g < P) begin : g_used
-        assign rx_nonempty[g] = |rx_fifo_level[7*g+:7];
-        assign tx_nonempty[g] = |tx_fifo_level[7*g+:7];
+        assign rx_nonempty[g] = |rx_fifo_level[`MTO_LEVEL_W*g+:`MTO_LEVEL_W];
+        assign tx_nonempty[g] = |tx_fifo_level[`MTO_LEVEL_W*g+:`MTO_LEVEL_W];
         assign rx_drop[g]     = cnt_inc_port[16*g+CNT_RX_DROP];
         assign tx_drop[g]     = cnt_inc_port[16*g+CNT_TX_DROP];
       end else begin : g_absent

@@ -1,5 +1,6 @@
 // Marettimo-PTP pending step of a commit
 
+`include "mto_defs.vh"
 `include "mto_regmap.vh"
 
 module mto_regs_pstep #(
@@ -25,17 +26,19 @@ module mto_regs_pstep #(
     input wire [79:0] cand_master_old,
     input wire [NUM_PORTS-1:0] ph_ok,
 
-    input wire [63:0] sts_ofs,
-    input wire [63:0] sts_cand_ofs,
-    input wire        sts_cand_valid,
-    input wire        sts_ref_valid,
+    input wire [`MTO_OFS_W-1:0] sts_ofs,
+    input wire [`MTO_OFS_W-1:0] sts_cand_ofs,
+    input wire                  sts_cand_valid,
+    input wire                  sts_ref_valid,
 
-    output wire        commit_handover,
-    output wire        m_pstep_valid,
-    output wire [63:0] m_pstep_add
+    output wire                   commit_handover,
+    output wire                   m_pstep_valid,
+    output wire [`MTO_PEND_W-1:0] m_pstep_add
 );
 
   localparam P = NUM_PORTS;
+  localparam OFS_W = `MTO_OFS_W;
+  localparam PEND_W = `MTO_PEND_W;
   localparam PSH_W = 32 * `MTO_RM_PSH_WORDS;
 
   // Widths of the exact intermediate values
@@ -46,10 +49,10 @@ module mto_regs_pstep #(
   localparam LOW_W = 33;
   localparam HIGH_W = SUM_W - LOW_W;
   localparam FRAC_SHIFT = 16;
-  localparam FIT_W = 64 - FRAC_SHIFT;
+  localparam FIT_W = PEND_W - FRAC_SHIFT;
 
-  localparam [63:0] ADD_MAX = {1'b0, {63{1'b1}}};
-  localparam [63:0] ADD_MIN = {1'b1, {63{1'b0}}};
+  localparam [PEND_W-1:0] ADD_MAX = {1'b0, {(PEND_W - 1) {1'b1}}};
+  localparam [PEND_W-1:0] ADD_MIN = {1'b1, {(PEND_W - 1) {1'b0}}};
 
   integer i;
 
@@ -165,8 +168,8 @@ module mto_regs_pstep #(
   wire [SUM_W-1:0] save_carry;
   wire [  LOW_W:0] low_next;
 
-  assign ofs_ref = use_offsets ? {{(SUM_W - 64) {sts_ofs[63]}}, sts_ofs} : {SUM_W{1'b0}};
-  assign ofs_cand_inv = use_offsets ? ~{{(SUM_W - 64) {sts_cand_ofs[63]}}, sts_cand_ofs} :
+  assign ofs_ref = use_offsets ? {{(SUM_W - OFS_W) {sts_ofs[OFS_W-1]}}, sts_ofs} : {SUM_W{1'b0}};
+  assign ofs_cand_inv = use_offsets ? ~{{(SUM_W - OFS_W) {sts_cand_ofs[OFS_W-1]}}, sts_cand_ofs} :
       {SUM_W{1'b1}};
   assign lat_ext = {{(SUM_W - LAT_W) {lat_neg_reg[LAT_W-1]}}, lat_neg_reg};
   assign save_sum = ofs_ref ^ ofs_cand_inv ^ lat_ext;
@@ -218,10 +221,10 @@ module mto_regs_pstep #(
   wire [ SUM_W-1:0] amount;
   wire              fits;
   wire              nonzero;
-  wire [      63:0] add_next;
+  wire [PEND_W-1:0] add_next;
   reg               pstep_valid_reg;
   wire              pstep_valid_next;
-  reg  [      63:0] pstep_add_reg;
+  reg  [PEND_W-1:0] pstep_add_reg;
 
   assign high = high_sum_reg + high_carry_reg + {{(HIGH_W - 1) {1'b0}}, low_reg[LOW_W]};
   assign amount = {high, low_reg[LOW_W-1:0]};
@@ -236,7 +239,7 @@ module mto_regs_pstep #(
   always @(posedge clk) begin
     if (rst) begin
       pstep_valid_reg <= 1'b0;
-      pstep_add_reg   <= 64'd0;
+      pstep_add_reg   <= {PEND_W{1'b0}};
     end else begin
       pstep_valid_reg <= pstep_valid_next;
       if (formed_reg) begin

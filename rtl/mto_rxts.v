@@ -31,7 +31,7 @@ module mto_rxts #(
     input  wire [  `MTO_GEN_W-1:0] cfg_gen,
     input  wire                    fifo_pop,
     output wire [ `MTO_HREC_W-1:0] fifo_data,
-    output wire [             6:0] fifo_level,
+    output wire [`MTO_LEVEL_W-1:0] fifo_level,
     output wire [             8:0] cnt_inc
 );
 
@@ -39,7 +39,7 @@ module mto_rxts #(
   localparam [WORD_W-1:0] IDLE_WORD = {8'hFF, {8{`MTO_XGMII_IDLE}}};
   localparam CNT_W = `MTO_CCNT_W;
   localparam TAG_W = `MTO_TAG_W;
-  localparam TAGS = 16;
+  localparam TAGS = 1 << TAG_W;
 
   // SFD item {frame, cnt_rise, cnt_fall, lane4}
   localparam ITEM_W = TAG_W + 2 * CNT_W + 1;

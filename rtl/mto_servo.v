@@ -42,22 +42,22 @@ module mto_servo #(
     input wire [  `MTO_PH_W*NUM_PORTS-1:0] ph,
     input wire [            NUM_PORTS-1:0] ph_ok,
     input wire [            NUM_PORTS-1:0] ph_sample,
-    input wire [`MTO_FDET_W*NUM_PORTS-1:0] fdet,
-    input wire [            NUM_PORTS-1:0] fdet_valid,
+    input wire [`MTO_FDET_W*NUM_PORTS-1:0] s_fdet,
+    input wire [            NUM_PORTS-1:0] s_fdet_valid,
     input wire [            NUM_PORTS-1:0] in_range,
     input wire [            NUM_PORTS-1:0] stopped,
     input wire [            NUM_PORTS-1:0] link,
     input wire [                     31:0] tod_res,
-    input wire                             ofs_valid,
-    input wire [           `MTO_OFS_W-1:0] ofs,
+    input wire                             s_ofs_valid,
+    input wire [           `MTO_OFS_W-1:0] s_ofs,
 
-    output wire                   slew_valid,
-    output wire [           63:0] slew_add,
-    output wire                   align_valid,
-    output wire [           31:0] align_move,
-    output wire                   trim_valid,
-    output wire [`MTO_TRIM_W-1:0] trim,
-    output wire                   exch_reseed,
+    output wire                    m_slew_valid,
+    output wire [ `MTO_SLEW_W-1:0] m_slew_add,
+    output wire                    m_align_valid,
+    output wire [`MTO_ALIGN_W-1:0] m_align_move,
+    output wire                    m_trim_valid,
+    output wire [ `MTO_TRIM_W-1:0] m_trim,
+    output wire                    exch_reseed,
 
     output wire                  m_ffw_valid,
     input  wire                  m_ffw_ready,
@@ -80,6 +80,8 @@ module mto_servo #(
   localparam FFW_W = `MTO_FFW_W;
   localparam TRIM_W = `MTO_TRIM_W;
   localparam OFS_W = `MTO_OFS_W;
+  localparam SLEW_W = `MTO_SLEW_W;
+  localparam ALIGN_W = `MTO_ALIGN_W;
   localparam GAIN_W = `MTO_GAIN_W;
 
   localparam [`MTO_ST_W-1:0] ST_FREE = `MTO_ST_FREE;
@@ -165,14 +167,14 @@ module mto_servo #(
       .ph              (ph),
       .ph_ok           (ph_ok),
       .ph_sample       (ph_sample),
-      .fdet            (fdet),
-      .fdet_valid      (fdet_valid),
+      .s_fdet          (s_fdet),
+      .s_fdet_valid    (s_fdet_valid),
       .in_range        (in_range),
       .stopped         (stopped),
       .link            (link),
       .tod_res         (tod_res),
-      .ofs_valid       (ofs_valid),
-      .ofs             (ofs),
+      .s_ofs_valid     (s_ofs_valid),
+      .s_ofs           (s_ofs),
       .smp_ph          (smp_ph),
       .smp_ph_new      (smp_ph_new),
       .smp_ph_ok_old   (smp_ph_ok_old),
@@ -457,11 +459,11 @@ module mto_servo #(
 
   // Clamp the alignment move
 
-  wire        [31:0] align_cap = cfg_align_max[31] ? CAP_LIMIT : cfg_align_max;
-  wire signed [64:0] align_cap_wide = {33'd0, align_cap};
-  wire signed [64:0] gain_align_wide = {gain_align_reg[63], gain_align_reg};
+  wire        [       31:0] align_cap = cfg_align_max[31] ? CAP_LIMIT : cfg_align_max;
+  wire signed [       64:0] align_cap_wide = {33'd0, align_cap};
+  wire signed [       64:0] gain_align_wide = {gain_align_reg[63], gain_align_reg};
 
-  reg         [31:0] align_reg;
+  reg         [ALIGN_W-1:0] align_reg;
 
   always @(posedge clk) begin
     if (gain_align_wide > align_cap_wide) begin
@@ -469,7 +471,7 @@ module mto_servo #(
     end else if (gain_align_wide < -align_cap_wide) begin
       align_reg <= -align_cap;
     end else begin
-      align_reg <= gain_align_reg[31:0];
+      align_reg <= gain_align_reg[ALIGN_W-1:0];
     end
   end
 
@@ -493,7 +495,7 @@ module mto_servo #(
 
   reg [TRIM_W-1:0] trim_new_reg;
   reg              time_hold_reg;
-  reg [      63:0] slew_new_reg;
+  reg [SLEW_W-1:0] slew_new_reg;
 
   always @(posedge clk) begin
     // Clamp to the trim limit
@@ -596,16 +598,16 @@ module mto_servo #(
 
   // Commit at the end of the sequence
 
-  reg            slew_valid_reg;
-  reg [    63:0] slew_add_reg;
-  reg            align_valid_reg;
-  reg [    31:0] align_move_reg;
-  reg            trim_valid_reg;
-  reg            reseed_reg;
-  reg            switchover_reg;
-  reg            ref_ok_reg;
-  reg [PH_W-1:0] phase_err_reg;
-  reg [    31:0] residue_reg;
+  reg               slew_valid_reg;
+  reg [ SLEW_W-1:0] slew_add_reg;
+  reg               align_valid_reg;
+  reg [ALIGN_W-1:0] align_move_reg;
+  reg               trim_valid_reg;
+  reg               reseed_reg;
+  reg               switchover_reg;
+  reg               ref_ok_reg;
+  reg [   PH_W-1:0] phase_err_reg;
+  reg [       31:0] residue_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -617,9 +619,9 @@ module mto_servo #(
       trim_reg        <= {TRIM_W{1'b0}};
       ofs_last_reg    <= {OFS_W{1'b0}};
       slew_valid_reg  <= 1'b0;
-      slew_add_reg    <= 64'd0;
+      slew_add_reg    <= {SLEW_W{1'b0}};
       align_valid_reg <= 1'b0;
-      align_move_reg  <= 32'd0;
+      align_move_reg  <= {ALIGN_W{1'b0}};
       trim_valid_reg  <= 1'b0;
       reseed_reg      <= 1'b0;
       switchover_reg  <= 1'b0;
@@ -704,13 +706,13 @@ module mto_servo #(
     end
   end
 
-  assign slew_valid  = slew_valid_reg;
-  assign slew_add    = slew_add_reg;
-  assign align_valid = align_valid_reg;
-  assign align_move  = align_move_reg;
-  assign trim_valid  = trim_valid_reg;
-  assign trim        = trim_reg;
-  assign exch_reseed = reseed_reg;
+  assign m_slew_valid  = slew_valid_reg;
+  assign m_slew_add    = slew_add_reg;
+  assign m_align_valid = align_valid_reg;
+  assign m_align_move  = align_move_reg;
+  assign m_trim_valid  = trim_valid_reg;
+  assign m_trim        = trim_reg;
+  assign exch_reseed   = reseed_reg;
 
   // Offer the newest FFW whenever the interface is free
 

@@ -19,14 +19,14 @@ module mto_servo_ref #(
     input wire [  `MTO_PH_W*NUM_PORTS-1:0] ph,
     input wire [            NUM_PORTS-1:0] ph_ok,
     input wire [            NUM_PORTS-1:0] ph_sample,
-    input wire [`MTO_FDET_W*NUM_PORTS-1:0] fdet,
-    input wire [            NUM_PORTS-1:0] fdet_valid,
+    input wire [`MTO_FDET_W*NUM_PORTS-1:0] s_fdet,
+    input wire [            NUM_PORTS-1:0] s_fdet_valid,
     input wire [            NUM_PORTS-1:0] in_range,
     input wire [            NUM_PORTS-1:0] stopped,
     input wire [            NUM_PORTS-1:0] link,
     input wire [                     31:0] tod_res,
-    input wire                             ofs_valid,
-    input wire [           `MTO_OFS_W-1:0] ofs,
+    input wire                             s_ofs_valid,
+    input wire [           `MTO_OFS_W-1:0] s_ofs,
 
     output wire [  `MTO_PH_W-1:0] smp_ph,
     output wire [  `MTO_PH_W-1:0] smp_ph_new,
@@ -61,8 +61,8 @@ module mto_servo_ref #(
   wire [PORT_W-1:0] ref_port = ({1'b0, cfg_ref_port} < PORTS) ? cfg_ref_port[PORT_W-1:0] :
                                                                {PORT_W{1'b0}};
 
-  wire [FDET_W-1:0] ref_fdet = fdet[FDET_W*ref_port+:FDET_W];
-  wire ref_fdet_valid = fdet_valid[ref_port];
+  wire [FDET_W-1:0] ref_fdet = s_fdet[FDET_W*ref_port+:FDET_W];
+  wire ref_fdet_valid = s_fdet_valid[ref_port];
   wire [P-1:0] usable = link & ~stopped & in_range;
   wire [P-1:0] linked = link & ~stopped;
 
@@ -89,10 +89,10 @@ module mto_servo_ref #(
         fdet_hold_reg <= ref_fdet;
       end
       fdet_new_reg <= (fdet_new_reg || ref_fdet_valid) && !epoch;
-      if (ofs_valid) begin
-        ofs_hold_reg <= ofs;
+      if (s_ofs_valid) begin
+        ofs_hold_reg <= s_ofs;
       end
-      ofs_new_reg  <= (ofs_new_reg || ofs_valid) && !epoch;
+      ofs_new_reg  <= (ofs_new_reg || s_ofs_valid) && !epoch;
       handover_reg <= (handover_reg || commit_handover) && !epoch;
     end
   end
@@ -137,8 +137,8 @@ module mto_servo_ref #(
       smp_res_reg      <= tod_res;
       smp_fdet_reg     <= ref_fdet_valid ? ref_fdet : fdet_hold_reg;
       smp_fdet_new_reg <= fdet_new_reg || ref_fdet_valid;
-      smp_ofs_reg      <= ofs_valid ? ofs : ofs_hold_reg;
-      smp_ofs_new_reg  <= ofs_new_reg || ofs_valid;
+      smp_ofs_reg      <= s_ofs_valid ? s_ofs : ofs_hold_reg;
+      smp_ofs_new_reg  <= ofs_new_reg || s_ofs_valid;
     end
   end
 

@@ -17,18 +17,18 @@ module mto_tod #(
     input wire [ `MTO_NS_W-1:0] cfg_per_period,
     input wire [          15:0] cfg_per_width,
 
-    input wire                    slew_valid,
-    input wire [            63:0] slew_add,
-    input wire                    align_valid,
-    input wire [            31:0] align_move,
-    input wire                    trim_valid,
-    input wire [ `MTO_TRIM_W-1:0] trim,
-    input wire                    step_valid,
-    input wire [  `MTO_SEC_W-1:0] step_sec,
-    input wire [   `MTO_NS_W-1:0] step_ns,
-    input wire [`MTO_TFRAC_W-1:0] step_frac,
-    input wire                    pstep_valid,
-    input wire [            63:0] pstep_add,
+    input wire                    s_slew_valid,
+    input wire [ `MTO_SLEW_W-1:0] s_slew_add,
+    input wire                    s_align_valid,
+    input wire [`MTO_ALIGN_W-1:0] s_align_move,
+    input wire                    s_trim_valid,
+    input wire [ `MTO_TRIM_W-1:0] s_trim,
+    input wire                    s_step_valid,
+    input wire [  `MTO_SEC_W-1:0] s_step_sec,
+    input wire [   `MTO_NS_W-1:0] s_step_ns,
+    input wire [`MTO_TFRAC_W-1:0] s_step_frac,
+    input wire                    s_pstep_valid,
+    input wire [ `MTO_PEND_W-1:0] s_pstep_add,
 
     output wire [  `MTO_SEC_W-1:0] tod_sec,
     output wire [   `MTO_NS_W-1:0] tod_ns,
@@ -38,8 +38,8 @@ module mto_tod #(
     output wire [   `MTO_TS_W-1:0] hist_tod,
     output wire [  `MTO_GEN_W-1:0] hist_gen,
     output wire [            31:0] tod_res,
-    output wire [            63:0] slew_rem,
-    output wire [            63:0] pstep_rem,
+    output wire [ `MTO_SLEW_W-1:0] slew_rem,
+    output wire [ `MTO_PEND_W-1:0] pstep_rem,
     output wire [`MTO_PSTEP_W-1:0] tod_la_pstep,
     output wire [`MTO_PSTEP_W-1:0] hist_pstep,
     output wire                    pps,
@@ -50,6 +50,7 @@ module mto_tod #(
   localparam NS_W = `MTO_NS_W;
   localparam GEN_W = `MTO_GEN_W;
   localparam TRIM_W = `MTO_TRIM_W;
+  localparam ALIGN_W = `MTO_ALIGN_W;
   localparam FRAC_W = 48;
   localparam DELTA_W = 57;
   localparam SHARE_W = 56;
@@ -90,18 +91,18 @@ module mto_tod #(
   mto_tod_slew #(
       .DDMTD_LOG2N(DDMTD_LOG2N)
   ) u_slew (
-      .clk         (clk),
-      .rst         (rst),
-      .cfg_slew_max(cfg_slew_max),
-      .slew_valid  (slew_valid),
-      .slew_add    (slew_add),
-      .step_valid  (step_valid),
-      .pstep_valid (pstep_valid),
-      .pstep_add   (pstep_add),
-      .share       (share),
-      .slew_rem    (slew_rem),
-      .pstep_rem   (pstep_rem),
-      .lead_pstep  (lead_pstep)
+      .clk          (clk),
+      .rst          (rst),
+      .cfg_slew_max (cfg_slew_max),
+      .s_slew_valid (s_slew_valid),
+      .s_slew_add   (s_slew_add),
+      .s_step_valid (s_step_valid),
+      .s_pstep_valid(s_pstep_valid),
+      .s_pstep_add  (s_pstep_add),
+      .share        (share),
+      .slew_rem     (slew_rem),
+      .pstep_rem    (pstep_rem),
+      .lead_pstep   (lead_pstep)
   );
 
   // Trim the nominal increment
@@ -111,8 +112,8 @@ module mto_tod #(
   always @(posedge clk) begin
     if (rst) begin
       inc_reg <= T_NOM;
-    end else if (trim_valid) begin
-      inc_reg <= T_NOM + {{(DELTA_W - TRIM_W) {trim[TRIM_W-1]}}, trim};
+    end else if (s_trim_valid) begin
+      inc_reg <= T_NOM + {{(DELTA_W - TRIM_W) {s_trim[TRIM_W-1]}}, s_trim};
     end
   end
 
@@ -122,7 +123,7 @@ module mto_tod #(
   reg move_valid2_reg;
   reg move_valid3_reg;
   reg move_valid_reg;
-  reg signed [32:0] move_neg_reg;
+  reg signed [ALIGN_W:0] move_neg_reg;
   reg signed [PP_W-1:0] move_pp0_reg;
   reg signed [PP_W-1:0] move_pp1_reg;
   reg signed [PP_W-1:0] move_pp2_reg;
@@ -147,7 +148,7 @@ module mto_tod #(
       move_valid3_reg <= 1'b0;
       move_valid_reg  <= 1'b0;
     end else begin
-      move_valid1_reg <= align_valid;
+      move_valid1_reg <= s_align_valid;
       move_valid2_reg <= move_valid1_reg;
       move_valid3_reg <= move_valid2_reg;
       move_valid_reg  <= move_valid3_reg;
@@ -156,7 +157,7 @@ module mto_tod #(
 
   always @(posedge clk) begin
     // Negate
-    move_neg_reg <= -{align_move[31], align_move};
+    move_neg_reg <= -{s_align_move[ALIGN_W-1], s_align_move};
 
     // Form partial products
     move_pp0_reg <= move_neg_reg * $signed({1'b0, PERIOD_K0});
@@ -202,8 +203,8 @@ module mto_tod #(
 
   wire signed [DELTA_W-1:0] p2_move = move_valid_reg ?
       {{(DELTA_W-MOVE_W){move_reg[MOVE_W-1]}}, move_reg} : {DELTA_W{1'b0}};
-  wire [FRAC_W-1:0] p3_step_frac = step_valid ? {step_frac, 32'd0} : {FRAC_W{1'b0}};
-  wire signed [31:0] p3_step_ns = step_valid ? {2'b00, step_ns} : 32'sd0;
+  wire [FRAC_W-1:0] p3_step_frac = s_step_valid ? {s_step_frac, 32'd0} : {FRAC_W{1'b0}};
+  wire signed [31:0] p3_step_ns = s_step_valid ? {2'b00, s_step_ns} : 32'sd0;
   wire [FRAC_W:0] p3_frac_sum = {1'b0, p2_delta_reg[FRAC_W-1:0]} + {1'b0, p3_step_frac};
   wire signed [31:0] p3_ns_part = {
     {(32 - (DELTA_W - FRAC_W)) {p2_delta_reg[DELTA_W-1]}}, p2_delta_reg[DELTA_W-1:FRAC_W]
@@ -254,9 +255,9 @@ module mto_tod #(
       p3_frac_reg  <= p3_frac_sum[FRAC_W-1:0];
       p3_carry_reg <= p3_frac_sum[FRAC_W];
       p3_ns_reg    <= p3_ns_part + p3_step_ns;
-      p3_sec_reg   <= step_valid ? step_sec : {SEC_W{1'b0}};
+      p3_sec_reg   <= s_step_valid ? s_step_sec : {SEC_W{1'b0}};
       p3_gen_reg   <= gen_delay_reg;
-      p3_jump_reg  <= step_valid;
+      p3_jump_reg  <= s_step_valid;
 
       // Bring the ns part below one second
       p4_frac_reg <= p3_frac_reg;

@@ -10,15 +10,15 @@ module mto_tod_slew #(
 
     input wire [31:0] cfg_slew_max,
 
-    input wire        slew_valid,
-    input wire [63:0] slew_add,
-    input wire        step_valid,
-    input wire        pstep_valid,
-    input wire [63:0] pstep_add,
+    input wire                   s_slew_valid,
+    input wire [`MTO_SLEW_W-1:0] s_slew_add,
+    input wire                   s_step_valid,
+    input wire                   s_pstep_valid,
+    input wire [`MTO_PEND_W-1:0] s_pstep_add,
 
     output wire [            55:0] share,
-    output wire [            63:0] slew_rem,
-    output wire [            63:0] pstep_rem,
+    output wire [ `MTO_SLEW_W-1:0] slew_rem,
+    output wire [ `MTO_PEND_W-1:0] pstep_rem,
     output wire [`MTO_PSTEP_W-1:0] lead_pstep
 );
 
@@ -90,15 +90,15 @@ module mto_tod_slew #(
   wire [64:0] pend_wide = {pend_reg[63], pend_reg};
   wire [64:0] pend_less = split_add(pend_wide, ~pend_cap_wide, 1'b1);
   wire [64:0] pend_more = split_add(pend_wide, pend_cap_wide, 1'b0);
-  wire [64:0] pend_sum = split_add(pend_wide, {pstep_add[63], pstep_add}, 1'b0);
+  wire [64:0] pend_sum = split_add(pend_wide, {s_pstep_add[63], s_pstep_add}, 1'b0);
   wire [PSHARE_W-1:0] pend_neg = ~pend_reg[PSHARE_W-1:0] + 1'b1;
 
   always @* begin
-    if (step_valid && !pstep_valid) begin
+    if (s_step_valid && !s_pstep_valid) begin
       pend_next   = pend_reg;
       pshare_next = {PSHARE_W{1'b0}};
       pmag_next   = {PSHARE_W{1'b0}};
-    end else if (pstep_valid) begin
+    end else if (s_pstep_valid) begin
       if (pend_sum[64] != pend_sum[63]) begin
         pend_next = pend_sum[64] ? SAT_MIN : SAT_MAX;
       end else begin
@@ -149,7 +149,7 @@ module mto_tod_slew #(
   // Test rem against the limit left, C - M
   wire [64:0] rem_less = split_add3(rem_wide, ~slew_cap, pmag_wide, 1'b1);
   wire [64:0] rem_more = split_add3(rem_wide, slew_cap, ~pmag_wide, 1'b1);
-  wire [64:0] rem_sum = split_add(rem_wide, {slew_add[63], slew_add}, 1'b0);
+  wire [64:0] rem_sum = split_add(rem_wide, {s_slew_add[63], s_slew_add}, 1'b0);
 
   // The limit C - M is below zero only in the cycle after SLEW_MAX shrinks
   wire [SHARE_W:0] cap_left = {1'b0, slew_cap[SHARE_W-1:0]} - {1'b0, pmag_wide[SHARE_W-1:0]};
@@ -162,10 +162,10 @@ module mto_tod_slew #(
   wire pshare_neg = pshare_reg[PSHARE_W-1];
 
   always @* begin
-    if (step_valid) begin
+    if (s_step_valid) begin
       rem_next   = 64'sd0;
       share_next = pshare_wide;
-    end else if (slew_valid) begin
+    end else if (s_slew_valid) begin
       // Skip the loop share in a command cycle to keep the update to one add
       if (rem_sum[64] != rem_sum[63]) begin
         rem_next = rem_sum[64] ? SAT_MIN : SAT_MAX;

@@ -112,21 +112,21 @@ module mto_top #(
   wire [  `MTO_PSTEP_W-1:0] tod_la_pstep;
   wire [  `MTO_PSTEP_W-1:0] hist_pstep;
   wire [              31:0] tod_res;
-  wire [              63:0] pstep_rem;
-  wire [              63:0] slew_rem;
+  wire [   `MTO_PEND_W-1:0] pstep_rem;
+  wire [   `MTO_SLEW_W-1:0] slew_rem;
 
   // Pending step and switchover of a commit
   wire                      pstep_valid;
-  wire [              63:0] pstep_add;
+  wire [   `MTO_PEND_W-1:0] pstep_add;
   wire                      commit_handover;
   wire                      sts_switchover;
 
   // Servo commands
   wire                      epoch;
   wire                      slew_valid;
-  wire [              63:0] slew_add;
+  wire [   `MTO_SLEW_W-1:0] slew_add;
   wire                      align_valid;
-  wire [              31:0] align_move;
+  wire [  `MTO_ALIGN_W-1:0] align_move;
   wire                      trim_valid;
   wire [   `MTO_TRIM_W-1:0] trim;
   wire                      exch_reseed;
@@ -160,10 +160,10 @@ module mto_top #(
   wire [  `MTO_TXR_W*P-1:0] tx_rec;
   wire [             P-1:0] rx_fifo_pop;
   wire [ `MTO_HREC_W*P-1:0] rx_fifo_data;
-  wire [           7*P-1:0] rx_fifo_level;
+  wire [`MTO_LEVEL_W*P-1:0] rx_fifo_level;
   wire [             P-1:0] tx_fifo_pop;
   wire [ `MTO_HREC_W*P-1:0] tx_fifo_data;
-  wire [           7*P-1:0] tx_fifo_level;
+  wire [`MTO_LEVEL_W*P-1:0] tx_fifo_level;
   wire [          16*P-1:0] cnt_inc_port;
   wire [               9:0] cnt_inc_exch;
   wire [               9:0] cand_cnt_inc;
@@ -171,14 +171,14 @@ module mto_top #(
   // Exchange to servo and status
   wire                      ofs_valid;
   wire [    `MTO_OFS_W-1:0] ofs;
-  wire [              63:0] sts_ofs;
+  wire [    `MTO_OFS_W-1:0] sts_ofs;
   wire [              31:0] sts_mpd;
   wire                      sts_ofs_big;
   wire [              31:0] sts_big_sec;
   wire [              31:0] sts_big_ns;
   wire                      sts_ref_valid;
   wire                      sts_cand_valid;
-  wire [              63:0] sts_cand_ofs;
+  wire [    `MTO_OFS_W-1:0] sts_cand_ofs;
   wire [              31:0] sts_cand_mpd;
   wire                      cand_ofs_valid;
   wire [               2:0] sts_servo_state;
@@ -316,18 +316,18 @@ module mto_top #(
       .cfg_per_start_ns (cfg_per_start_ns),
       .cfg_per_period   (cfg_per_period),
       .cfg_per_width    (cfg_per_width),
-      .slew_valid       (slew_valid),
-      .slew_add         (slew_add),
-      .align_valid      (align_valid),
-      .align_move       (align_move),
-      .trim_valid       (trim_valid),
-      .trim             (trim),
-      .step_valid       (step_valid),
-      .step_sec         (step_sec),
-      .step_ns          (step_ns),
-      .step_frac        (step_frac),
-      .pstep_valid      (pstep_valid),
-      .pstep_add        (pstep_add),
+      .s_slew_valid     (slew_valid),
+      .s_slew_add       (slew_add),
+      .s_align_valid    (align_valid),
+      .s_align_move     (align_move),
+      .s_trim_valid     (trim_valid),
+      .s_trim           (trim),
+      .s_step_valid     (step_valid),
+      .s_step_sec       (step_sec),
+      .s_step_ns        (step_ns),
+      .s_step_frac      (step_frac),
+      .s_pstep_valid    (pstep_valid),
+      .s_pstep_add      (pstep_add),
       .tod_sec          (m_tod_sec),
       .tod_ns           (m_tod_ns),
       .tod_frac         (m_tod_frac),
@@ -379,20 +379,20 @@ module mto_top #(
       .ph                (ph),
       .ph_ok             (ph_ok),
       .ph_sample         (ph_sample),
-      .fdet              (fdet),
-      .fdet_valid        (fdet_valid),
+      .s_fdet            (fdet),
+      .s_fdet_valid      (fdet_valid),
       .in_range          (in_range),
       .stopped           (stopped),
       .link              (link),
       .tod_res           (tod_res),
-      .ofs_valid         (ofs_valid),
-      .ofs               (ofs),
-      .slew_valid        (slew_valid),
-      .slew_add          (slew_add),
-      .align_valid       (align_valid),
-      .align_move        (align_move),
-      .trim_valid        (trim_valid),
-      .trim              (trim),
+      .s_ofs_valid       (ofs_valid),
+      .s_ofs             (ofs),
+      .m_slew_valid      (slew_valid),
+      .m_slew_add        (slew_add),
+      .m_align_valid     (align_valid),
+      .m_align_move      (align_move),
+      .m_trim_valid      (trim_valid),
+      .m_trim            (trim),
       .exch_reseed       (exch_reseed),
       .m_ffw_valid       (m_ffw_valid),
       .m_ffw_ready       (m_ffw_ready),
@@ -534,7 +534,7 @@ module mto_top #(
           .cfg_gen       (cfg_gen),
           .fifo_pop      (rx_fifo_pop[p]),
           .fifo_data     (rx_fifo_data[`MTO_HREC_W*p+:`MTO_HREC_W]),
-          .fifo_level    (rx_fifo_level[7*p+:7]),
+          .fifo_level    (rx_fifo_level[`MTO_LEVEL_W*p+:`MTO_LEVEL_W]),
           .cnt_inc       (rx_cnt_inc)
       );
 
@@ -559,7 +559,7 @@ module mto_top #(
           .m_rec             (tx_rec[`MTO_TXR_W*p+:`MTO_TXR_W]),
           .fifo_pop          (tx_fifo_pop[p]),
           .fifo_data         (tx_fifo_data[`MTO_HREC_W*p+:`MTO_HREC_W]),
-          .fifo_level        (tx_fifo_level[7*p+:7]),
+          .fifo_level        (tx_fifo_level[`MTO_LEVEL_W*p+:`MTO_LEVEL_W]),
           .cnt_inc           (tx_cnt_inc)
       );
 

@@ -22,7 +22,7 @@ module mto_txts #(
     output wire [  `MTO_TXR_W-1:0] m_rec,
     input  wire                    fifo_pop,
     output wire [ `MTO_HREC_W-1:0] fifo_data,
-    output wire [             6:0] fifo_level,
+    output wire [`MTO_LEVEL_W-1:0] fifo_level,
     output wire [             3:0] cnt_inc
 );
 

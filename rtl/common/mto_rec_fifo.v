@@ -1,23 +1,25 @@
 // Record FIFO with conservation counters
 
+`include "mto_defs.vh"
+
 module mto_rec_fifo #(
     parameter WIDTH = 123,
     parameter DEPTH = 16
 ) (
-    input  wire             clk,
-    input  wire             rst,
-    input  wire             s_valid,
-    input  wire [WIDTH-1:0] s_data,
-    input  wire             pop,
-    output wire [WIDTH-1:0] m_data,
-    output wire [      6:0] level,
-    output wire             seen_inc,
-    output wire             drop_inc,
-    output wire             read_inc
+    input  wire                    clk,
+    input  wire                    rst,
+    input  wire                    s_valid,
+    input  wire [       WIDTH-1:0] s_data,
+    input  wire                    pop,
+    output wire [       WIDTH-1:0] m_data,
+    output wire [`MTO_LEVEL_W-1:0] level,
+    output wire                    seen_inc,
+    output wire                    drop_inc,
+    output wire                    read_inc
 );
 
   localparam LEVEL_W = $clog2(DEPTH) + 1;
-  localparam OUT_W = 7;
+  localparam OUT_W = `MTO_LEVEL_W;
 
   // Stop elaboration above 64 entries, whose level the 7-bit port cannot
   // hold. A missing module is used instead of $error, which is only a

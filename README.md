@@ -101,7 +101,7 @@ come from the CI run of commit 5066846. The `make long` runs (marked L) ran to
 their end on commits 7f2f3f0 to cb2e27f. The RTL changes after them were not
 run in `make long`. They move the address decode and the outlier gates into
 modules of their own, add resets to idle control flops, rename valid-qualified
-outputs and name literal widths (each proved equivalent with Yosys or eqy),
+ports and name literal widths (each proved equivalent with Yosys or eqy),
 move the Gray copy synchronizers from `mto_rxts` into `mto_ddmtd`, stage the
 RAM read data of `mto_sync_fifo`, and trim the parse result that `mto_rxts`
 carries to the fields its consumers read. `make synth` (marked S) ran on
@@ -168,4 +168,4 @@ Tests listed in `dv/tests/known_fail.txt` are expected to fail, and
 | TOD proofs | The proof of the TOD advance (`tod`) times out at its 1,800 s limit at depth 10, its planted fault passed the base case, and the proof of the TOD delay line (`tod_delay`) has not finished. The advance is checked in simulation by the bound assertion `a_advance`. The one-step editor proof takes the edited lanes from the editor itself, and "only data octets are edited" is not proved. |
 | Crossing check | `make cdc` works on word-level cells, so a crossing into one bit of an arithmetic cell is listed for every bit it drives. Data input ports are not tied to a clock, because Yosys does not read the SDC, so only reset inputs count as sources. Whether the bounded delays hold is left to timing. |
 | Coverage | `make coverage` has not run end to end. The benches of the DDMTD, register, servo, TOD and TX units and every closed-loop test have no coverage data yet, so the servo, register and merge covergroups have not been sampled. No test sends a MALFORMED frame on RX. |
-| RTL review items left open | The valid-qualified TOD commands of `mto_servo` (`slew_valid`, `align_valid`, `trim_valid` and their data) still lack the `m_` bus prefix. Four paths put a wide compare or negation in front of a wide add in one cycle and are not pipelined. Synthesized alone and timed without wires, the `mto_ddmtd_merge` seconds carry has 1,316.5 ps of slack, the `mto_tod_pulse` half carry 1,731.0 ps and the tracker's two chained adds 892.7 ps, and the servo clamps sit in a unit whose worst path had 634.3 ps in the last whole-design synthesis. None of these margins has been seen after layout. |
+| RTL review items left open | In the exchange unit the inputs `shift_valid` and `shift_value` of `mto_exch_gate` and `sample_valid` of `mto_exch_outlier` still lack the `s_` bus prefix, and the offset, identity and counter ports of the `mto_exch*` modules still have literal widths. Four paths put a wide compare or negation in front of a wide add in one cycle and are not pipelined. Synthesized alone and timed without wires, the `mto_ddmtd_merge` seconds carry has 1,316.5 ps of slack, the `mto_tod_pulse` half carry 1,731.0 ps and the tracker's two chained adds 892.7 ps, and the servo clamps sit in a unit whose worst path had 634.3 ps in the last whole-design synthesis. None of these margins has been seen after layout. |
