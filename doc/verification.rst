@@ -696,6 +696,12 @@ Test                               Simulated  Result
                                               each.
 =================================  =========  ===============================
 
+``linerate_p8_n10_d64`` was run again on commit ``fa5ec1d``, whose register
+file model draws new random read data after every edge without a read and
+after a read of the address being written. It passes with 68 records per
+FIFO and a peak level of 59 of 64, so the record FIFOs at depth 64 do not
+depend on the macro holding its read data.
+
 The firmware model serves the FIFOs while it waits for a commit. Without
 that, the first run of ``linerate_p1_n16_d8`` dropped 57 RX and 6 TX records
 during the acquisition at N = 16, where one epoch holds about 32 Syncs, and
@@ -1838,19 +1844,19 @@ Row    Line                            Disposition
 M01    ``mto_servo.v`` 184             Gone (the line left the servo)
 M02    ``mto_exch_diff.v`` 76          Killed by the ``tb_exch`` case with
                                        nanoseconds fields above 2^31
-M06    ``mto_ddmtd_tracker.v`` 167     Equivalent, proved with PDR
+M06    ``mto_ddmtd_tracker.v`` 200     Equivalent, proved with PDR
 M12    ``mto_exch_diff.v`` 54          Killed by the ``tb_exch`` case that
                                        cuts a completing Sync short with a
                                        restart at every pipeline stage
 M15    ``mto_tod_pulse.v`` 54          Equivalent, proved with PDR
-M17    ``mto_ddmtd_tracker.v`` 100     Equivalent, proved with SAT
+M17    ``mto_ddmtd_tracker.v`` 117     Equivalent, proved with SAT
 M18    ``mto_exch_chan.v`` 89          Killed by the same restart case as
                                        M12
 M19    ``mto_exch_gate.v`` 253         Gone (the line left the gate)
-M27    ``mto_servo.v`` 560             Waived, see the table
+M27    ``mto_servo.v`` 617             Waived, see the table
 M29    ``mto_ram_1r1w.v`` 65           Equivalent, proved with SAT for the
                                        123-bit, 64-entry record FIFO
-M37    ``mto_ddmtd_tracker.v`` 177     Killed by the ``tb_ddmtd`` helper
+M37    ``mto_ddmtd_tracker.v`` 188     Killed by the ``tb_ddmtd`` helper
                                        reset case of the short subset
 =====  ==============================  =======================================
 
@@ -1871,13 +1877,13 @@ M46    ``mto_rxts.v`` 515              data     Killed by a check of ``tb_rxts``
 M47    ``mto_rxts.v`` 561              control  Killed by a check of ``tb_rxts``
 M48    ``mto_txts.v`` 84               control  Killed by the ``a_slot_count`` assertion
 M49    ``mto_rxts.v`` 377              data     Killed by a check of ``tb_rxts``
-M50    ``mto_servo.v`` 512             data     Survived ``tb_servo``, no test or proof yet
+M50    ``mto_servo.v`` 514             data     Survived ``tb_servo``, no test or proof yet
 M51    ``mto_servo_add.v`` 36          data     Survived ``tb_servo``, no test or proof yet
-M52    ``mto_regs_decode.v`` 295       control  Killed by a PSLVERR check of ``tb_regs``
+M52    ``mto_regs_decode.v`` 296       control  Killed by a PSLVERR check of ``tb_regs``
 M53    ``mto_exch_diff.v`` 115         data     Killed by the reference channel of ``tb_exch``
 M54    ``mto_ptp_parser.v`` 311        control  Killed by the ``m_one_step`` check of ``tb_parser``
-M55    ``mto_ddmtd_fdet.v`` 136        control  Killed by the N = 10 held-lane check of ``tb_ddmtd``
-M56    ``mto_regs_decode.v`` 252       control  Killed by the ``a_rx_pop_not_empty`` assertion
+M55    ``mto_ddmtd_fdet.v`` 141        control  Killed by the N = 10 held-lane check of ``tb_ddmtd``
+M56    ``mto_regs_decode.v`` 253       control  Killed by the ``a_rx_pop_not_empty`` assertion
 M57    ``mto_regs.v`` 351              control  Killed by the ``a_step_with_commit`` assertion
 =====  ==============================  =======  ====================================
 

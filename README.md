@@ -105,7 +105,10 @@ ports and name literal widths (each proved equivalent with Yosys or eqy),
 move the Gray copy synchronizers from `mto_rxts` into `mto_ddmtd`, stage the
 RAM read data of `mto_sync_fifo`, and trim the parse result that `mto_rxts`
 carries to the fields its consumers read. `make synth` (marked S) ran on
-commit dfea1a1, before those changes.
+commit dfea1a1, before those changes. `top-linerate_p8_n10_d64` ran again
+on commit fa5ec1d, whose register file model leaves the macro read data
+random whenever it is not read, and passed with 68 of 68 records per port
+and direction.
 
 | Measurement | Target | Result | Make target |
 |---|---|---|---|
