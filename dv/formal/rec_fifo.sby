@@ -17,6 +17,7 @@ read_slang -D FORMAL mto_sync_fifo.v mto_ram_1r1w.v mto_rec_fifo.v fv_rec_fifo.s
 prep -top fv_rec_fifo
 
 [files]
+../../rtl/mto_defs.vh
 ../../rtl/common/mto_sync_fifo.v
 ../../rtl/common/mto_ram_1r1w.v
 ../../rtl/common/mto_rec_fifo.v
