@@ -25,7 +25,7 @@ LONG_TESTS := $(shell cat dv/tests/long_tests.txt 2>/dev/null | grep -v '^\#' | 
 LONG_UNITS := $(shell cat dv/tests/unit_subsets.txt 2>/dev/null | grep -v '^\#' | awk '{print $$1}')
 
 .PHONY: all lint test elab unit top long clean regs synth synth-flops mutants formal formal-ci cdc \
-        layout layout-sta layout-report pnr coverage
+        cdc-all layout layout-sta layout-report pnr coverage
 
 all: lint test elab
 
@@ -57,11 +57,16 @@ unit: $(addprefix unit-,$(UNITS))
 UNIT_SOURCES := $(wildcard rtl/*.v rtl/*.vh rtl/*.f rtl/common/*.v rtl/common/*.f \
                   dv/*.f dv/*/*.sv dv/*/*.svh dv/*/*.f)
 
+# Build these benches at -O0, because at -O1 their compile takes far longer
+# than their run
+UNIT_O0    := exch exchm parser regs rxts servo txts
+
 $(BUILD)/unit_%/sim: $(UNIT_SOURCES)
 	@mkdir -p $(BUILD)/unit_$*
 	@echo "unit-$*: build"
 	@$(TIMED) "unit-$*: built in" --log $(BUILD)/unit_$*/build.log \
-	  $(VERILATOR) $(VFLAGS) --output-groups 0 --top-module tb_$* -Mdir $(BUILD)/unit_$* \
+	  $(VERILATOR) $(VFLAGS) $(if $(filter $*,$(UNIT_O0)),-CFLAGS -O0) \
+	  --output-groups 0 --top-module tb_$* -Mdir $(BUILD)/unit_$* \
 	  -f $(RTL_F) -f $(DV_F) $$(test -f dv/unit/tb_$*.f && echo -f dv/unit/tb_$*.f) \
 	  dv/unit/tb_$*.sv -o sim \
 	  || { tail -30 $(BUILD)/unit_$*/build.log; exit 1; }
@@ -109,9 +114,9 @@ top-config-%:
 	@mkdir -p $(BUILD)
 	@flock $(BUILD)/top_$*.lock $(MAKE) -s $(BUILD)/top_$*/sim
 
-# Parameter-range and resolution runs, and the full runs of the units that
-# CI runs as a subset
-long: $(addprefix top-,$(LONG_TESTS)) $(addprefix unit-,$(LONG_UNITS))
+# Parameter-range and resolution runs, the full runs of the units that CI
+# runs as a subset, and the crossing check of every shipped build
+long: $(addprefix top-,$(LONG_TESTS)) $(addprefix unit-,$(LONG_UNITS)) cdc-all
 
 test:
 	@bash dv/run_tests.sh
@@ -132,8 +137,12 @@ formal:
 formal-ci:
 	@bash dv/formal/run.sh $(BUILD) $(FORMAL_CI)
 
-# Clock domain crossings of every shipped build
+# Clock domain crossings of the default build, and of every shipped build
+# outside CI. Every build has the same crossings per port.
 cdc:
+	@bash syn/cdc.sh $(BUILD) "-GNUM_PORTS=4 -GDDMTD_LOG2N=14 -GTS_FIFO_DEPTH=16"
+
+cdc-all:
 	@bash syn/cdc.sh $(BUILD) $(LINT_PARAMS)
 
 # Coverage of the unit benches and CI top-level tests, outside CI
@@ -154,7 +163,8 @@ coverage:
 $(COV_DIR)/unit_%/sim: dv/unit/tb_%.sv $(SIM_SRCS)
 	@mkdir -p $(@D)
 	@echo "coverage: build unit $*"
-	@$(VERILATOR) $(VFLAGS) $(COV_FLAGS) --coverage-toggle --top-module tb_$* -Mdir $(@D) \
+	@$(VERILATOR) $(VFLAGS) $(if $(filter $*,$(UNIT_O0)),-CFLAGS -O0) $(COV_FLAGS) \
+	  --coverage-toggle --top-module tb_$* -Mdir $(@D) \
 	  -f $(RTL_F) -f $(DV_F) $$(test -f dv/unit/tb_$*.f && echo -f dv/unit/tb_$*.f) \
 	  dv/unit/tb_$*.sv -o sim > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; exit 1; }
 

@@ -1,2 +1,1 @@
 -f dv/model/model.f
--CFLAGS -O0

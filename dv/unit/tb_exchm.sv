@@ -2066,6 +2066,7 @@ module tb_exchm;
 
   task automatic run_all();
     int only;
+    int streams;
     model.trace = $test$plusargs("trace");
     void'($value$plusargs("quiet=%d", quiet));
     if ($value$plusargs("seed=%d", only)) begin
@@ -2088,7 +2089,11 @@ module tb_exchm;
     t_dreq_epoch_order();
     t_candidate();
     base_config();
-    for (int s = 1; s <= 24; s++) t_random(100_000, s);
+
+    // Random streams, four in the CI subset
+    streams = $test$plusargs("short") ? 4 : 24;
+    for (int s = 1; s <= streams; s++) t_random(100_000, s);
+    $display("tb_exchm: %0d random streams", streams);
     $display("tb_exchm: random totals: evictions %0d, expiries %0d, late answers %0d", tot_evict,
              tot_expire, tot_late);
     $display("tb_exchm: random totals: overwrites %0d, stale answers %0d, candidate offsets %0d",
