@@ -1887,30 +1887,36 @@ proof, so their ``result`` stays empty and ``make mutants`` leaves them out
 until they have one. M51 swaps the two saturation values of the servo's
 saturating adder, so ``tb_servo`` never drives that adder into saturation.
 M27 was run again on the present servo and still survives.
-=======
+
 Continuous integration
 ----------------------
 
 ``.ci/run`` is the check that every change must pass before it lands. It
 installs tshark and ccache with apt when they are missing, checks that
 ``make regs`` leaves the generated register files unchanged, and then runs
-the steps below one after the other. Each step prints its wall and CPU time
-(user plus system) when it ends, and so does every test target, build and
-mutant inside it (``scripts/timed.sh``). The run fails at the first failing
-step, except that the mutants still run after a failed ``make test``, so
-that one run reports both.
+the steps below in order. Each step prints its wall and CPU time (user plus
+system) when it ends, and so does every test target, build and mutant inside
+it (``scripts/timed.sh``). The crossing check and the proofs run side by
+side, because each is a single process, and the run fails once both have
+ended if either failed. Otherwise the run fails at the first failing step,
+except that the mutants still run after a failed ``make test``, so that one
+run reports both.
 
-==============  =====================  ==================
+==============  =====================  ==========================
 Step            Command                Jobs at a time
-==============  =====================  ==================
+==============  =====================  ==========================
 Lint            ``make lint``          1
 Structure       ``make elab``          1
-Crossings       ``make cdc``           1
-Proofs          ``make formal-ci``     1
+Crossings       ``make cdc``           1, beside the proofs
+Proofs          ``make formal-ci``     1, beside the crossings
 Tests           ``make test``          One per core
 Mutants         ``make mutants``       One per core
 Capture check   ``make pcap-check``    1
-==============  =====================  ==================
+==============  =====================  ==========================
+
+``make cdc`` checks the default build alone, because the other shipped
+builds have the same crossings per port (see `Builds checked`_), and
+``make long`` runs ``make cdc-all`` on all three.
 
 The tests and the mutants run one after the other, so that on two cores
 neither takes a core from the other. ``make test`` starts the top-level
@@ -1922,6 +1928,35 @@ other plusargs, or ``make pcap-check``, reuses that build. Every build that
 ``make test`` or ``make mutants`` starts compiles with one job
 (``BUILD_JOBS=1``), because the pool already fills the cores.
 
+The top-level builds and the ``tb_ddmtd``, ``tb_tod``, ``tb_fifo`` and
+``tb_servo_smoke`` benches are compiled at ``-O1``. The benches named in
+``UNIT_O0`` in the Makefile are compiled at ``-O0``, because compiling
+Verilator's C++ for them (33 MB for ``tb_servo``) at ``-O1`` costs far more
+CPU time than ``-O0`` adds to their runs. The table gives the CPU time of
+each build and run (``make unit-<name>``, ``tb_exchm`` in full, ``tb_ddmtd``
+with ``+short``) at ``-O1`` on commit e7f2e65 and at ``-O0`` on commit
+75b5cdc, pinned to cores 0 and 1 while the machine was shared with other
+jobs. ``tb_exchm`` was
+built at ``-O0`` on both. ``tb_ddmtd``, ``tb_tod`` and the top-level builds
+were not measured at ``-O0``, because the first runs for over a minute and
+the second builds in half a minute at ``-O1``, and the top-level tests run
+for minutes each.
+
+=================  ==============  ==============  =========
+Bench              Build, run      Build, run      Saved
+                   at -O1 (s)      at -O0 (s)      (s)
+=================  ==============  ==============  =========
+``tb_servo``       661.1, 8.8      181.2, 54.8     434
+``tb_txts``        377.1, 1.4      172.9, 10.5     195
+``tb_regs``        365.1, 2.2      190.2, 30.9     146
+``tb_exch``        311.8, 2.5      146.7, 22.1     146
+``tb_parser``      161.9, 0.5      63.6, 2.6       96
+``tb_rxts``        107.5, 0.5      51.3, 3.1       54
+``tb_exchm``       116.8, 435.3    99.9, 438.1     (-O0 in both)
+``tb_ddmtd``       94.4, 70.5                      (stays at -O1)
+``tb_tod``         30.2, 2.6                       (stays at -O1)
+=================  ==============  ==============  =========
+
 Every compile goes through ccache when it is installed. ``.ci/run`` keeps
 the cache in ``build/ccache``, so each CI run starts cold and takes nothing
 from an earlier one. The mutant snapshot then finds every object of the unit
@@ -1932,10 +1967,12 @@ Unit subsets
 ~~~~~~~~~~~~
 
 ``dv/tests/unit_subsets.txt`` lists the unit testbenches that CI runs as a
-subset, with the plusargs that ``make test`` adds. ``make long`` runs the
-same units in full, along with the top-level runs of
-``dv/tests/long_tests.txt``. A subset keeps every kind of check of its full
-run.
+subset, with the plusargs that ``make test`` adds. These are the benches
+whose run, not their build, takes minutes. ``make long`` runs the same units
+in full, along with the top-level runs of ``dv/tests/long_tests.txt``. A
+subset keeps every kind of check of its full run. The servo, register and
+TX timestamping benches run in under a minute at ``-O0``, so they are not
+split.
 
 The ``tb_ddmtd`` subset (``+short``) ends after the helper reset, near cycle
 510,000 (1.30 ms simulated and 61 checks, against 37.6 ms and 115 checks in
@@ -1946,13 +1983,27 @@ carries, false stops, Gray codes and merged timestamps. The full run adds
 the N = 14 phase error and timestamps, every N = 16 result and the N = 16
 detector sweep.
 
-=====================  ==============  ===========================================
-Left CI                Now run by      Result of the full run
-=====================  ==============  ===========================================
-``unit-ddmtd`` in      ``make long``   ``tb_ddmtd: 115 passed, 0 failed`` over
-full                                   37.6 ms simulated, on commit 179a1fd (16.0
-                                       min of CPU time)
-=====================  ==============  ===========================================
+The ``tb_exchm`` subset (``+short``) runs every directed case and the first
+4 of the 24 random streams of 100,000 cycles, with 295 checks against 335 in
+full and 68 s of CPU time against 438 s. Each stream evicts, expires,
+overwrites, answers late and feeds the candidate channel, and the four give
+486 evictions, 696 expiries, 168 late answers, 96 overwrites and 169
+commits with a restart, so the closing checks on the random totals keep
+their meaning.
+
+=====================  ================  =========================================
+Left CI                Now run by        Result of the full run
+=====================  ================  =========================================
+``unit-ddmtd`` in      ``make long``     ``tb_ddmtd: 115 passed, 0 failed`` over
+full                                     37.6 ms simulated, on commit 179a1fd
+                                         (16.0 min of CPU time)
+``unit-exchm`` in      ``make long``     ``tb_exchm: 335 passed, 0 failed`` over
+full                                     24 random streams, on commit 75b5cdc
+                                         (7.3 min of CPU time)
+Crossing check of      ``make cdc-all``  Passed, 0 crossings of kind ``other``, on
+``P1_N10_D8`` and      in ``make long``  commit e7f2e65 (1.2 and 10.6 min of CPU
+``P8_N16_D64``                           time)
+=====================  ================  =========================================
 
 Run times
 ~~~~~~~~~
@@ -1982,10 +2033,39 @@ Whole run                   32 min       about 70 min,
 =============  ===========  ===========  ==========
 
 The tests are bounded on many cores by the three top-level builds (about
-10 min of CPU time each), and the crossing check by the eight-port build,
-because ``make cdc`` reads the three builds one after the other. The 33
+10 min of CPU time each). The crossing check was bounded by the eight-port
+build while ``make cdc`` read the three builds one after the other. The 33
 mutant rows with a result took 30.6 min of CPU time, with two thirds of the
 compiled objects served from the cache.
+
+The steps that commit 75b5cdc changed were measured on it and on commit
+e7f2e65 (``taskset -c 0,1``, two jobs at a time, the machine shared with
+other jobs). The top-level builds and tests did not change, and they are the
+rest of the 104 min of CPU time that ``make test`` took in an earlier
+two-core CI run.
+
+=======================  =============  ===================================
+Step                     e7f2e65        75b5cdc
+                         (CPU time)     (CPU time)
+=======================  =============  ===================================
+Crossings                15.8 min       4.1 min (default build only)
+Unit benches of tests    46.2 min       21.9 min
+Top-level builds, tests  about 58 min   unchanged
+Mutants, 47 rows         not measured   66.5 min (51.6 min wall)
+Capture check            4.2 s          15.0 s
+=======================  =============  ===================================
+
+The mutant step of commit 75b5cdc reproduced the result of every row (41
+killed, 5 proved equivalent, 1 waived). It was not run in full on commit
+e7f2e65. Four rows run on both commits took 19, 34, 87 and 145 s of CPU
+time at ``-O1`` (M02, M07, M38 and M05) and 31, 88, 67 and 164 s at
+``-O0``, the ``-O0`` run on a more heavily loaded machine. The ``-O0``
+builds therefore save little or nothing for the mutants, whose copies
+recompile only part of a bench, and their slower runs cost some of it back.
+
+From these CPU times the two-core run is estimated at about 81 min: 1 min
+for lint and structure, 6 min for the proofs with the crossing check beside
+them, 40 min for the 80 min of test CPU time and 33 min for the mutants.
 
 Reference model
 ---------------
@@ -2346,7 +2426,8 @@ Clock domain crossings
 ----------------------
 
 ``make cdc`` checks every crossing between ``clk``, ``hclk`` and each
-``rx_clk`` in the flattened design of each build of ``make lint``. The check
+``rx_clk`` in the flattened default build (``P4_N14_D16``), and
+``make cdc-all`` does the same for each build of ``make lint``. The check
 is written in the Yosys command language (``syn/cdc.ys``,
 ``syn/cdc_source.ys`` and ``syn/cdc_sink.ys``), and ``syn/cdc.sh`` only builds
 the script for the clocks of the build, runs Yosys and summarizes the lists.
@@ -2379,30 +2460,60 @@ whether the bounded delays that the SDC sets on the Gray and sampler paths
 hold, which is a timing question, nor whether a Gray-coded source changes one
 bit at a time, which the formal proofs and the checkers cover.
 
+Builds checked
+~~~~~~~~~~~~~~
+
+Every crossing lies in the slice of one port (its ``mto_rxts``, its
+``mto_txts``, its ``g_port`` slice of ``mto_ddmtd`` and its bit of the DDMTD
+sampler) or is one of the few between ``clk`` and ``hclk`` that all ports
+share. The FIFO depths and the cycle counter width are fixed, so a port has
+the same crossings in every build, and ``DDMTD_LOG2N`` changes only the
+width of the word that each port's ``mto_sync_word`` carries into ``clk``.
+The parameters change the design as follows, and none of these changes
+moves a crossing end:
+
+- ``NUM_PORTS`` sets the number of port slices and RX clocks. Outside the
+  slices it changes only the port select of ``mto_servo_ref`` and the unused
+  port fields of ``mto_regs`` and ``mto_regs_decode``, all in ``clk``.
+- ``DDMTD_LOG2N`` changes widths in the deglitchers (``hclk``), in the phase
+  trackers and the merge (``clk``), and the pending step shift of
+  ``mto_tod_slew`` above N = 15 (``clk``).
+- ``TS_FIFO_DEPTH`` sets the depth of the record FIFOs, which lie in ``clk``
+  and are held in flops up to 4,096 bits and in ``fakeregfile_64x64`` macros
+  above that (D = 64).
+
+With the port index left out, the three builds give the same 67 crossing
+ends, and their counts below differ only by the number of ports. CI checks
+the default build alone. Because it has four RX clocks, a crossing from one
+port into another would also show in it. The one-port and eight-port builds
+add no crossing end, and ``make cdc-all`` checks them in ``make long``.
+
 Results
 ~~~~~~~
 
 The counts are registers (a synchronizer first stage counts once per bit),
-summed over every ``rx_clk`` of the build, from the last ``make cdc``. No
-crossing of kind ``other`` was found and no clock is used as data outside the
-samplers, so the check passes on each build. The run took 23 min 44 s of wall time and 11 min 44 s of CPU time for the three builds on this
-machine while it was shared with other jobs.
+summed over every ``rx_clk`` of the build. They come from ``syn/cdc.sh`` on
+each build of ``make cdc-all`` on commit e7f2e65, pinned to cores 0 and 1
+while the machine was shared with other jobs. No crossing of kind ``other``
+was found and no clock is used as data outside the samplers, so the check
+passes on each build.
 
 ================================  =============  ==============  ==============
 Kind                              ``P1_N10_D8``  ``P4_N14_D16``  ``P8_N16_D64``
 ================================  =============  ==============  ==============
-``gray_pointer`` into ``clk``     11             44              88       
-``gray_pointer`` into ``rx_clk``  11             44              88      
-``gray_copy`` into ``rx_clk``     12             48              96   
-``gray_counter`` into ``clk``     4              16              96   NT
-``bit_sync`` into ``clk``         8              29              57       
-``bit_sync`` into ``hclk``        2              5               9      
-``bit_sync`` into ``rx_clk``      6              24              48      
-``word_sync`` into ``clk``        1              4               8        
-``word_sync`` into ``hclk``       1              1               1      
-``fifo_data`` into ``clk``        10             40              80   
-``ddmtd_sampler``                 1              1               1    
-``other``                         0              0               0       
+``gray_pointer`` into ``clk``     11             44              88
+``gray_pointer`` into ``rx_clk``  11             44              88
+``gray_copy`` into ``rx_clk``     12             48              96
+``gray_counter`` into ``clk``     4              16              32
+``bit_sync`` into ``clk``         8              29              57
+``bit_sync`` into ``hclk``        2              5               9
+``bit_sync`` into ``rx_clk``      6              24              48
+``word_sync`` into ``clk``        1              4               8
+``word_sync`` into ``hclk``       1              1               1
+``fifo_data`` into ``clk``        10             40              80
+``ddmtd_sampler``                 1              1               1
+``other``                         0              0               0
+CPU time                          1.2 min        4.1 min         10.6 min
 ================================  =============  ==============  ==============
 
 To show that the check can fail, a copy of the RTL under

@@ -66,9 +66,10 @@ checkers are SystemVerilog.
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the three shipped builds, then the Verible format and 100-column check on every hand-written file in `rtl/` |
-| `make test` | every unit testbench and the closed-loop CI tests (`dv/run_tests.sh`), with the units of `dv/tests/unit_subsets.txt` run as their subset |
+| `make test` | every unit testbench and the closed-loop CI tests (`dv/run_tests.sh`), with the units of `dv/tests/unit_subsets.txt` run as their subset and the benches named in `UNIT_O0` of the Makefile compiled at `-O0` |
 | `make elab` | Yosys reads the whole design and finds no latch, loop, undriven or multiply driven net |
-| `make cdc` | Yosys lists every clock-domain crossing of the three shipped builds by kind and fails on one that ends in no synchronizer or named bounded crossing |
+| `make cdc` | Yosys lists every clock-domain crossing of the default build by kind and fails on one that ends in no synchronizer or named bounded crossing |
+| `make cdc-all` | the same check on the three shipped builds, outside CI |
 | `make formal-ci` | the SymbiYosys proofs that finish within minutes, with their covers and planted faults (`dv/formal`) |
 | `make formal` | every proof, outside CI |
 | `make unit-<name>` | one unit testbench, `dv/unit/tb_<name>.sv` |
@@ -76,7 +77,7 @@ checkers are SystemVerilog.
 | `make regs` | regenerates the register files from `doc/registers.csv` |
 | `make pcap-check` | writes the one-step frames of `unit-txts` to a pcap file and compares tshark's decode with the model |
 | `make mutants` | runs every mutant of `dv/mutants/mutants.csv` that has a result (47 live rows) on copies under `build/mutants`; `MUTANT_ARGS=--pending` adds the rows not yet run |
-| `make long` | parameter-range and resolution runs of `dv/tests/long_tests.txt` and the full runs of the units in `dv/tests/unit_subsets.txt`, outside CI |
+| `make long` | parameter-range and resolution runs of `dv/tests/long_tests.txt`, the full runs of the units in `dv/tests/unit_subsets.txt` and `make cdc-all`, outside CI |
 | `make coverage` | line, branch, toggle and covergroup coverage of the unit benches and CI tests, with a summary per unit, outside CI |
 | `make synth` | ORFS synthesis for ASAP7 with the units kept as hierarchy, and OpenSTA timing at both corners, outside CI |
 | `make synth-flops` | flop bits per unit from a coarse Yosys run of the default build, outside CI |
@@ -84,11 +85,12 @@ checkers are SystemVerilog.
 | `make layout-report` | one table over every unit that was laid out |
 
 `.ci/run` installs tshark and ccache if needed and checks that `make regs`
-leaves the generated register files unchanged. It then runs `make lint`,
-`make elab`, `make cdc`, `make formal-ci`, `make test` and then
-`make mutants`, each on every core, and last `make pcap-check`. The compiler
-cache is kept in the build folder, so every run starts cold and a mutant build
-recompiles only the files its changed line reaches.
+leaves the generated register files unchanged. It then runs `make lint` and
+`make elab`, then `make cdc` and `make formal-ci` side by side, then
+`make test` and `make mutants`, each on every core, and last
+`make pcap-check`. The compiler cache is kept in the build folder, so every
+run starts cold and a mutant build recompiles only the files its changed line
+reaches.
 
 ## Measured results
 
@@ -98,14 +100,15 @@ jitter and a Sync every 5.3 us, and score every record read after the aligned
 status is set. CI runs every `top-*` and `unit-*` target of the table that is
 not a `make long` run as a pass or fail check, and the figures of those rows
 come from the CI run of commit 5066846. The `make long` runs (marked L) ran to
-their end on commits 7f2f3f0 to cb2e27f. The RTL changes after them were not
-run in `make long`. They move the address decode and the outlier gates into
-modules of their own, add resets to idle control flops, rename valid-qualified
-outputs and name literal widths (each proved equivalent with Yosys or eqy),
-move the Gray copy synchronizers from `mto_rxts` into `mto_ddmtd`, stage the
-RAM read data of `mto_sync_fifo`, and trim the parse result that `mto_rxts`
-carries to the fields its consumers read. `make synth` (marked S) ran on
-commit dfea1a1, before those changes.
+their end on commits 7f2f3f0 to cb2e27f, except the full `unit-exchm` run,
+which ran on commit 75b5cdc. The RTL changes after cb2e27f were not run in
+`make long` apart from that unit run. They move the address decode and the
+outlier gates into modules of their own, add resets to idle control flops,
+rename valid-qualified outputs and name literal widths (each proved equivalent
+with Yosys or eqy), move the Gray copy synchronizers from `mto_rxts` into
+`mto_ddmtd`, stage the RAM read data of `mto_sync_fifo`, and trim the parse
+result that `mto_rxts` carries to the fields its consumers read. `make synth`
+(marked S) ran on commit dfea1a1, before those changes.
 
 | Measurement | Target | Result | Make target |
 |---|---|---|---|
@@ -129,13 +132,13 @@ commit dfea1a1, before those changes.
 | Exchange faults from the master (ten kinds) | counted, interrupt raised, lock held | every count and interrupt as the model expects, TOD peak 6.0 ps, FFW steps at most 0.34 of the limit | `top-exch_faults_2step` |
 | Delay_Reqs at more than twice the round-trip rate, answers late and lost | lock held, table counts as the model | 135 Delay_Reqs, 11 evictions and 1 expiry as expected, lock and alignment held | `top-dreq_rate_2step` |
 | Pending step exports and drain, exact against a model | exact | 719,980 checks, 0 failed | `unit-tod` |
-| Delay_Req table, offset age and candidate channel against the reference model | bit-exact | 13,455 directed checks; 335 checks on 24 random streams of 100,000 cycles | `unit-exch`, `unit-exchm` |
+| Delay_Req table, offset age and candidate channel against the reference model | bit-exact | 13,455 directed checks; 335 checks on 24 random streams of 100,000 cycles (L), of which CI runs 4 streams and 295 checks | `unit-exch`, `unit-exchm` |
 | Cells, default build (4 ports, N = 14, depth 16) (S) | | 452,024 cells, 66,459 um2 | `make synth` |
 | Worst setup slack at the slow corner: clk / hclk / rx_clk (S) | >= 0 | +634.3 ps / +63.6 ps / +51.6 ps | `make synth` |
 | Mutants: killed / proved equivalent / waived, of the 50 live rows | at most 2 waived | 41 / 5 / 1, with 3 survivors of the fourth draw (M43, M50, M51) still open and 7 rows gone | `make mutants` |
 | Proofs by induction: record FIFO conservation and order, word synchronizer, active bank snapshot and APB completion | pass, each planted fault caught | all pass; every planted fault caught, those of the register block only by the induction step | `make formal-ci` |
 | Proofs by induction: async FIFO, one-step editor pass-through | pass | both pass | `make formal` |
-| Clock-domain crossings, three shipped builds | none outside a synchronizer or a named bounded crossing | 0 unlisted; a planted raw-pointer compare is caught | `make cdc` |
+| Clock-domain crossings, three shipped builds | none outside a synchronizer or a named bounded crossing | 0 unlisted, and the same 67 crossing ends in each build once the port index is left out; a planted raw-pointer compare is caught | `make cdc-all` (CI runs `make cdc` on the default build) |
 | Line and branch coverage of the RTL | 90 % | 100 % of the lines and branches of `rtl/common`, `mto_exch*` and `mto_rxts` from their unit benches, with 2 listed exclusions; the other units and the top-level tests not yet measured | `make coverage` |
 | Flop bits, default build | | 86,188 (86,716 before the parse result trim) | `make synth-flops` |
 | Unit layout at one port, N = 14, depth 8 | setup and hold >= 0 at both corners, 0 DRC | not reached: `mto_servo` (22,303 cells) passed global route with no setup or hold violation and was stopped in detailed route; the other units not run | `make layout UNIT=<unit>`, `make layout-report` |
