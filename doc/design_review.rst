@@ -117,8 +117,9 @@ First review
      - The macro count follows the record width, and layout runs at a reduced
        size.
      - Layout is run unit by unit (``make layout UNIT=<unit>``), and
-       ``make layout-report`` tabulates the runs. Only ``mto_servo`` has
-       been laid out. The other six units have not, so this stays open.
+       ``make layout-report`` tabulates the runs. ``mto_ddmtd`` and
+       ``mto_tod`` are signed off. The other five units have not completed
+       a run, so this stays open.
 
 Second review
 -------------
@@ -150,12 +151,13 @@ Second review
      - The SDC must bound the minimum and maximum delay of both copies,
        including both clock insertions and the DDMTD sampler offset, to stay
        inside the merge window margin.
-     - ``syn/mto.sdc`` bounds both copies. The maximum bound is met at the
-       slow corner (``make synth``). The copies and the first flops of their
-       synchronizers are now both in ``mto_ddmtd``, whose unit constraints
-       carry both bounds, so one run checks them after hold repair
-       (``make layout UNIT=mto_ddmtd``). That run has not been made, so the
-       minimum bound is still unchecked after hold repair. Open.
+     - ``syn/mto.sdc`` bounds both copies. The copies and the first flops
+       of their synchronizers are both in ``mto_ddmtd``, whose unit
+       constraints carry both bounds. ``make layout UNIT=mto_ddmtd`` meets
+       them after clock tree synthesis and detailed route at both corners,
+       with 20.3 ps of slack on the minimum and 32.8 ps on the maximum
+       (``make layout-report``). The bounds of the top-level clock tree that
+       feeds the unit are not covered.
    * - S3
      - A non-first IPv4 fragment of a UDP datagram can carry payload that
        looks like a one-step Sync, and the editor would damage it and write

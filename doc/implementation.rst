@@ -480,10 +480,32 @@ is 34 ps at the largest slew and load of the tables.
 Layout results
 ~~~~~~~~~~~~~~
 
-No unit has completed detailed route yet, so there is no table of
-``make layout-report`` to give. The ``mto_servo`` run, started on commit
-``164f984``, had passed global route and was in its first detailed route iteration. The
-other six units have not been run.
+The table below is the output of ``make layout-report``. The flow ran on
+the commit in the second column. ``mto_tod`` was laid out before its TOD
+command ports were declared flop ports (see Port budget) and before its
+ports were renamed, so its sign-off timing was run again on the routed
+design with the constraints of commit ``3314064`` (``make layout-sta
+UNIT=mto_tod RETIME=1``), which the column gives in parentheses. The rename
+was proved equivalent. Under the even split the worst path ran from
+``slew_add`` through the 64-bit remainder add into ``slew_rem`` and missed
+setup by 427.2 ps at the slow corner.
+
+.. code-block:: text
+
+   Unit       Commit                 Cells  Flops  Area um2  Util %  Clock   Insertion  Setup WC  Setup BC  Hold WC  Hold BC  Gray min  Gray max  Hold buf  DRC  Antenna  Slew  Cap  Fanout
+   mto_ddmtd  6712ff5                13980  2532   2207.6    41.2    clk     106-216    316.5     521.4     21.2     13.9     20.3      32.8      0         0    0        0     0    0
+                                                                     hclk    58-119     110.6     94.8      67.9     32.9
+                                                                     rx_clk  53-99      32.8      178.6     79.4     12.1
+   mto_tod    c36ae99 (STA 3314064)  31012  6959   5218.4    41.9    clk     128-243    27.9      620.0     50.0     11.6     n/a       n/a       0         0    0        0     0    0
+
+Both units are signed off. Slacks and insertion delays are in ps. Neither
+run needed a hold buffer. An earlier ``mto_ddmtd`` run, with the external
+delays referred to the ideal clock edge, needed 1,741 hold buffers, and an
+``mto_exch`` run of that kind stopped in clock tree synthesis when hold
+repair reached its buffer limit. The ``mto_ddmtd`` run took 41 minutes on
+four cores of a loaded machine and the ``mto_tod`` run 90 minutes, with
+about 10 GB at the peak of detailed route. ``mto_rxts``, ``mto_txts``,
+``mto_regs``, ``mto_servo`` and ``mto_exch`` have not completed a run.
 
 What the unit runs do not cover
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

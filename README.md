@@ -144,14 +144,14 @@ with 68 of 68 records per port and direction.
 | Clock-domain crossings, three shipped builds | none outside a synchronizer or a named bounded crossing | 0 unlisted, and the same 67 crossing ends in each build once the port index is left out; a planted raw-pointer compare is caught | `make cdc-all` (CI runs `make cdc` on the default build) |
 | Line and branch coverage of the RTL | 90 % | 100 % of the lines and branches of `rtl/common`, `mto_exch*` and `mto_rxts` from their unit benches, with 2 listed exclusions; the other units and the top-level tests not yet measured | `make coverage` |
 | Flop bits, default build | | 86,188 (86,716 before the parse result trim) | `make synth-flops` |
-| Unit layout at one port, N = 14, depth 8 | setup and hold >= 0 at both corners, 0 DRC | not reached: `mto_servo` (22,303 cells) passed global route with no setup or hold violation and was stopped in detailed route; the other units not run | `make layout UNIT=<unit>`, `make layout-report` |
+| Unit layout at one port, N = 14, depth 8 | setup and hold >= 0 at both corners, 0 DRC | `mto_ddmtd` signed off (worst setup +32.8 ps, worst hold +12.1 ps, Gray copy bounds +20.3 ps minimum and +32.8 ps maximum, 0 hold buffers, 0 DRC) on commit 6712ff5; `mto_tod` signed off (setup +27.9 ps, hold +11.6 ps, 0 DRC) on commit c36ae99, timed with the constraints of 3314064; the other five units have not completed a run | `make layout UNIT=<unit>`, `make layout-report` |
 | CI wall time, 8 cores | 45 min | 32 min on six cores (`taskset -c 2-7`), commit 5066846, empty HOME; all 46 test targets, 33 mutant rows (the 14 rows killed since were not in it), 3 proofs, 3 crossing checks and 2,547 pcap frames passing | `.ci/run` |
 | CI wall time, 2 cores | 100 min | 54.8 min from the start to the end of the tests on commit 5066846 (`taskset -c 0,1`, empty HOME, beside the six-core run); the mutant step (30.6 min of CPU time) had not ended when these figures were written, so the whole run is estimated at about 70 min and not yet measured | `taskset -c 0,1 .ci/run` |
 
 Synthesis is before placement (ideal clocks, no wire load). At this size the
 block is placed and routed unit by unit with one port and a record FIFO depth
 of 8, with a budget on every port between two units (`doc/implementation.rst`).
-No unit has completed layout yet.
+`mto_ddmtd` and `mto_tod` have completed layout.
 
 ## Known issues
 
@@ -163,12 +163,11 @@ Tests listed in `dv/tests/known_fail.txt` are expected to fail, and
 | `top-acq_p150_2step` fails (long list) | The FLL hands over at \|d\| < 2^-N/8, 122 ppm at N = 10, and the phase loop cannot pull in the rest. Offsets within the 20 ppm requirement lock. It was run again on this release and still fails. |
 | Alignment time and overshoot at N = 16 | Alignment moves the setpoint by at most `ALIGN_MAX` per epoch, and the unlock rule of the user guide keeps that at 5 ps with the testbench's gains, so a residue near half a cycle takes 256 epochs, 43 ms at N = 16. From +20 ppm both runs aligned about 64.8 ms after the enable. During the ramp the time loop's integrator takes up the ramp rate, and when the ramp ends it carries the phase past the target. The status lines of the -20 ppm runs at N = 16 show the residue passing zero by up to 56 ps, and in the measurement window that follows alignment the timestamps and periodic output are off the master by 15 to 21 ps on average, within the targets. Feeding the alignment rate forward into the FFW would remove both and allow a faster `ALIGN_MAX`. |
 | Ports in the no-beat band | A port whose frequency is within about 2^-N/4 of the helper clock (d near -2^-N) has no beat, so its records are flagged coarse. |
-| Gray copy minimum delay | The SDC bound on the Gray counter copies fails by 29.8 ps at the fast corner before clock tree synthesis (`make synth`). The copies and the first flops of their RX synchronizers now sit in `mto_ddmtd`, so the bound lies inside one unit run, but `make layout UNIT=mto_ddmtd` has not been run to show it met after hold repair. |
 | Reconfiguration tests at the top level | Except for `top-reconfig_ffw_limit`, the `top-reconfig_*` tests keep `FFW_DMAX` at 7.6 ppm per epoch, far above the largest change they see (0.57 ppm), so their per-epoch FFW limit check can hardly fail. The exact match of every phase-locked FFW with the reference model is the binding check. `top-reconfig_ffw_limit` commits 0.179 ppm per epoch, and the FFW is held at that limit in 22 locked epochs, each equal to the reference model. `top-reconfig_tx_lat` changes the plant's TX PHY before the commit, and lock is lost while the time loop takes that up, so lock is watched only from the commit on. |
 | Switchover range | An offset difference beyond about 2.1 s between the two references saturates the pending step of a switchover. Firmware steps the TOD for such differences. |
 | Not run | `top-linerate_p8_n16_d64` (from +20 ppm at P = 8, N = 16) was stopped at 11 ms of its 90 ms, because an 8-port N = 16 run simulates about 6 us per second (`top-lock_p20_2step_p8_n16_d64` took 3 h 9 min), and `top-linerate_m20_p8_n16_d64` covers the same corner from -20 ppm. |
 | Size | The last synthesis gave 452,024 cells for the default build, far above the 40,000-cell guidance for one layout run. At one port the flow's synthesis gave 47,166 cells for `mto_exch`, 22,303 for `mto_servo` and 13,846 for `mto_ddmtd`, so `mto_exch` is itself above that guidance. |
-| Layout | No unit has completed place and route. `mto_servo` was stopped in detailed route; its sign-off step and its DRC, antenna and electrical checks have only run on the globally routed database. The top-level glue, the wires between units and the top-level clock tree are covered only by the port budgets. |
+| Layout | `mto_ddmtd` and `mto_tod` are signed off. `mto_rxts`, `mto_txts`, `mto_regs`, `mto_servo` and `mto_exch` have not completed a run, and `mto_exch` (47,166 cells after the flow's synthesis) is above the size these machines route. The top-level glue, the wires between units and the top-level clock tree are covered only by the port budgets, and the bounds of the Gray copies and samplers do not include the top-level clock tree. |
 | `make synth` with the unit hierarchy | The target now keeps the units as hierarchy and prints a table per unit, and its SDC and timing script find pins through the unit boundaries. It has not completed a run since that change, so there is no per-unit cell and area table yet (`make synth-flops` gives flop bits per unit). |
 | Open mutants | M43 (an editor flag reset high), M50 (a servo slew register reset value) and M51 (the two saturation values of the servo's saturating adder swapped) survived their unit tests and have neither a new test nor a proof. Their result stays empty, so `make mutants` leaves them out until they have one (`MUTANT_ARGS=--pending` runs them). M51 shows that `tb_servo` never drives that adder into saturation. |
 | One-step editor proof | The proof of the one-step editor (`txts_edit`) takes the edited lanes from the editor itself, so "only data octets are edited" is not proved. |
