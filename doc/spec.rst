@@ -1082,6 +1082,12 @@ to the servo, and the candidate channel on ``CAND_CTRL.port``, which
 qualifies a new reference for a switchover and whose offsets go only to the
 registers. Each channel takes the RX and TX records of its own port.
 
+The two channels share one pipeline for the timestamp differences
+(``mto_exch_diff``). The reference pair always takes the pipeline when it
+asks. A candidate pair completed in the same cycle waits one cycle, and its
+difference then skips the cycle of alignment that every other difference
+spends before the gates, so both channels keep the timing given below.
+
 ======================  ===  =====  ==========================================
 Signal                  Dir  Width  Meaning
 ======================  ===  =====  ==========================================
@@ -1391,7 +1397,7 @@ to offsets with n >= m - 13.
 
 A record presented before a generation change completes with the
 configuration of the cycle in which each step uses it. ``EXCH_TIMEOUT`` is
-read in cycle n + 2, ``ASYM`` in cycle n + 7, ``DLY_GATE``, ``DLY_FILT`` and
+read in cycle n + 1, ``ASYM`` in cycle n + 7, ``DLY_GATE``, ``DLY_FILT`` and
 ``RESEED_CNT`` of the delay gate in cycle n + 12, and ``OFS_GATE`` and
 ``RESEED_CNT`` of the offset gate in cycle n + 14.
 

@@ -2,44 +2,64 @@
 
 `include "mto_defs.vh"
 
-module mto_exch_chan (
-    input  wire                  clk,
-    input  wire                  rst,
-    input  wire                  clear,
-    input  wire                  step,
-    input  wire                  reseed,
-    input  wire [`MTO_GEN_W-1:0] cfg_gen,
-    input  wire [           7:0] cfg_domain,
-    input  wire [          79:0] cfg_master_id,
-    input  wire [          79:0] cfg_own_id,
-    input  wire [          31:0] cfg_asym,
-    input  wire [          31:0] cfg_rx_lat,
-    input  wire [          31:0] cfg_tx_lat,
-    input  wire [          31:0] cfg_dly_gate,
-    input  wire [          31:0] cfg_ofs_gate,
-    input  wire [           7:0] cfg_reseed_cnt,
-    input  wire [           3:0] cfg_dly_filt,
-    input  wire [          15:0] cfg_exch_timeout,
-    input  wire                  epoch,
-    input  wire                  s_rx_valid,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [`MTO_RXR_W-1:0] s_rx_rec,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  wire                  s_tx_valid,
-    input  wire [`MTO_TXR_W-1:0] s_tx_rec,
-    output wire                  m_ofs_valid,
-    output wire [`MTO_OFS_W-1:0] m_ofs,
-    output wire [          63:0] sts_ofs,
-    output wire [          31:0] sts_mpd,
-    output wire                  sts_ofs_big,
-    output wire [          31:0] sts_big_sec,
-    output wire [          31:0] sts_big_ns,
-    output wire                  sts_valid,
-    output wire [           9:0] cnt_inc
+module mto_exch_chan #(
+    parameter PAIR_HOLD = 0
+) (
+    input  wire                    clk,
+    input  wire                    rst,
+    input  wire                    clear,
+    input  wire                    step,
+    input  wire                    reseed,
+    input  wire                    cfg_port_ok,
+    input  wire [            31:0] cfg_asym,
+    input  wire [            31:0] cfg_rx_lat,
+    input  wire [            31:0] cfg_tx_lat,
+    input  wire [            31:0] cfg_dly_gate,
+    input  wire [            31:0] cfg_ofs_gate,
+    input  wire [             7:0] cfg_reseed_cnt,
+    input  wire [             3:0] cfg_dly_filt,
+    input  wire [            15:0] cfg_exch_timeout,
+    input  wire                    epoch,
+    input  wire                    s_rx_used,
+    input  wire                    s_rx_pass,
+    input  wire                    s_rx_sync,
+    input  wire                    s_rx_fup,
+    input  wire                    s_rx_dresp,
+    input  wire                    s_rx_two_step,
+    input  wire [            15:0] s_rx_seq,
+    input  wire [            63:0] s_rx_corr,
+    input  wire [  `MTO_WTS_W-1:0] s_rx_body,
+    input  wire [   `MTO_TS_W-1:0] s_rx_ts,
+    input  wire [`MTO_PSTEP_W-1:0] s_rx_pstep,
+    input  wire                    s_tx_used,
+    input  wire                    s_tx_pass,
+    input  wire [            15:0] s_tx_seq,
+    input  wire [   `MTO_TS_W-1:0] s_tx_ts,
+    input  wire [`MTO_PSTEP_W-1:0] s_tx_pstep,
+    output wire                    m_pair_valid,
+    output wire                    m_pair_kind,
+    output wire [            95:0] m_pair_a,
+    output wire [            95:0] m_pair_b,
+    output wire [            63:0] m_pair_c1,
+    output wire [            63:0] m_pair_c2,
+    output wire [`MTO_PSTEP_W-1:0] m_pair_p,
+    input  wire                    s_diff_valid,
+    input  wire                    s_diff_late,
+    input  wire                    s_diff_kind,
+    input  wire                    s_diff_big,
+    input  wire [            63:0] s_diff_x,
+    output wire                    m_ofs_valid,
+    output wire [  `MTO_OFS_W-1:0] m_ofs,
+    output wire [            63:0] sts_ofs,
+    output wire [            31:0] sts_mpd,
+    output wire                    sts_ofs_big,
+    output wire [            31:0] sts_big_sec,
+    output wire [            31:0] sts_big_ns,
+    output wire                    sts_valid,
+    output wire [             9:0] cnt_inc
 );
 
   localparam TS_W = `MTO_TS_W;
-  localparam WTS_W = `MTO_WTS_W;
   localparam PSTEP_W = `MTO_PSTEP_W;
   // Pair operand {sec 48, ns 32, frac 16}
   localparam OPD_W = 96;
@@ -47,51 +67,13 @@ module mto_exch_chan (
   localparam KIND_DELAY = 1'b1;
   localparam BACKLOG_MAX = 2'd3;
   // Cycles from a generation change to its effect on each stage
-  localparam STEP_RETIRE = 1;
-  localparam STEP_SUM = 2;
+  localparam STEP_SUM = 1;
   localparam STEP_MS_DROP = 7;
   localparam STEP_SHIFT = 13;
 
-  // Extract record fields
-  wire [3:0] rx_type = s_rx_rec[`MTO_PR_MSG_TYPE];
-  wire [7:0] rx_domain = s_rx_rec[`MTO_PR_DOMAIN];
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [15:0] rx_flags = s_rx_rec[`MTO_PR_FLAGS];
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [79:0] rx_src_id = s_rx_rec[`MTO_PR_SRC_ID];
-  wire [79:0] rx_req_id = s_rx_rec[`MTO_PR_REQ_ID];
-  wire [`MTO_GEN_W-1:0] rx_gen = s_rx_rec[`MTO_RXR_GEN];
-  wire [`MTO_GEN_W-1:0] rx_cfg_gen = s_rx_rec[`MTO_RXR_CFG_GEN];
-  wire [3:0] tx_type = s_tx_rec[`MTO_TXR_MSG_TYPE];
-  wire [7:0] tx_domain = s_tx_rec[`MTO_TXR_DOMAIN];
-  wire [`MTO_GEN_W-1:0] tx_gen = s_tx_rec[`MTO_TXR_GEN];
-  wire [`MTO_GEN_W-1:0] tx_cfg_gen = s_tx_rec[`MTO_TXR_CFG_GEN];
-
-  // Filter the reference port's records
-  wire rx_is_sync = (rx_type == `MTO_MSG_SYNC);
-  wire rx_is_fup = (rx_type == `MTO_MSG_FOLLOW_UP);
-  wire rx_is_dresp = (rx_type == `MTO_MSG_DELAY_RESP);
-  wire rx_used = s_rx_valid && (rx_is_sync || rx_is_fup || rx_is_dresp);
-  wire rx_pass = (rx_domain == cfg_domain) && (rx_gen == cfg_gen) && (rx_cfg_gen == cfg_gen) &&
-                 (rx_src_id == cfg_master_id) && (!rx_is_dresp || (rx_req_id == cfg_own_id));
-  wire tx_used = s_tx_valid && (tx_type == `MTO_MSG_DELAY_REQ);
-  wire tx_pass = (tx_domain == cfg_domain) && (tx_gen == cfg_gen) && (tx_cfg_gen == cfg_gen);
-
-  reg rx_keep_reg;
-  reg rx_sync_reg;
-  reg rx_fup_reg;
-  reg rx_dresp_reg;
-  reg rx_two_step_reg;
-  reg [15:0] rx_seq_reg;
-  reg [63:0] rx_corr_reg;
-  reg [WTS_W-1:0] rx_body_reg;
-  reg [TS_W-1:0] rx_ts_reg;
-  reg [PSTEP_W-1:0] rx_pstep_reg;
-  reg tx_keep_reg;
-  reg [15:0] tx_seq_reg;
-  reg [TS_W-1:0] tx_ts_reg;
-  reg [PSTEP_W-1:0] tx_pstep_reg;
-  reg epoch_reg;
+  // Keep the records that pass the filter
+  wire rx_keep = s_rx_used && s_rx_pass;
+  wire tx_keep = s_tx_used && s_tx_pass;
 
   reg [1:0] backlog_reg;
   reg [1:0] backlog_next;
@@ -100,40 +82,13 @@ module mto_exch_chan (
   reg [2:0] filtered_sum;
   reg [2:0] filtered_left;
 
-  always @(posedge clk) begin
-    if (rst || clear) begin
-      rx_keep_reg <= 1'b0;
-      tx_keep_reg <= 1'b0;
-      epoch_reg   <= 1'b0;
-    end else begin
-      rx_keep_reg <= rx_used && rx_pass;
-      tx_keep_reg <= tx_used && tx_pass;
-      epoch_reg   <= epoch;
-    end
-    if (rx_used) begin
-      rx_sync_reg     <= rx_is_sync;
-      rx_fup_reg      <= rx_is_fup;
-      rx_dresp_reg    <= rx_is_dresp;
-      rx_two_step_reg <= rx_flags[`MTO_FLAG_TWO_STEP];
-      rx_seq_reg      <= s_rx_rec[`MTO_PR_SEQ_ID];
-      rx_corr_reg     <= s_rx_rec[`MTO_PR_CORR];
-      rx_body_reg     <= s_rx_rec[`MTO_PR_BODY_TS];
-      rx_ts_reg       <= s_rx_rec[`MTO_RXR_TS];
-      rx_pstep_reg    <= s_rx_rec[`MTO_RXR_PSTEP];
-    end
-    if (tx_used) begin
-      tx_seq_reg   <= s_tx_rec[`MTO_TXR_SEQ_ID];
-      tx_ts_reg    <= s_tx_rec[`MTO_TXR_TS];
-      tx_pstep_reg <= s_tx_rec[`MTO_TXR_PSTEP];
-    end
-  end
-
   // Count filtered records, one increment per cycle
   always @* begin
-    filtered_sum  = {1'b0, backlog_reg} + {2'd0, rx_used && !rx_pass} + {2'd0, tx_used && !tx_pass};
+    filtered_sum = {1'b0, backlog_reg} + {2'd0, s_rx_used && !s_rx_pass} +
+        {2'd0, s_tx_used && !s_tx_pass};
     filtered_next = (filtered_sum != 3'd0);
     filtered_left = filtered_sum - {2'd0, filtered_next};
-    backlog_next  = (filtered_left > {1'b0, BACKLOG_MAX}) ? BACKLOG_MAX : filtered_left[1:0];
+    backlog_next = (filtered_left > {1'b0, BACKLOG_MAX}) ? BACKLOG_MAX : filtered_left[1:0];
   end
 
   always @(posedge clk) begin
@@ -164,10 +119,9 @@ module mto_exch_chan (
   reg [31:0] tx_lat_prev_reg;
   reg [32:0] rx_lat_fall_reg;
   reg [32:0] tx_lat_fall_reg;
+  reg lat_port_ok_reg;
   reg [32:0] lat_half_reg;
 
-  wire [32:0] rx_lat_fall = {1'b0, rx_lat_prev_reg} - {1'b0, cfg_rx_lat};
-  wire [32:0] tx_lat_fall = {1'b0, tx_lat_prev_reg} - {1'b0, cfg_tx_lat};
   /* verilator lint_off UNUSEDSIGNAL */
   wire        [        33:0] lat_fall_sum = {rx_lat_fall_reg[32], rx_lat_fall_reg} +
                                             {tx_lat_fall_reg[32], tx_lat_fall_reg};
@@ -176,13 +130,12 @@ module mto_exch_chan (
   always @(posedge clk) begin
     rx_lat_prev_reg <= cfg_rx_lat;
     tx_lat_prev_reg <= cfg_tx_lat;
-    if (step_reg[STEP_RETIRE]) begin
-      rx_lat_fall_reg <= rx_lat_fall;
-      tx_lat_fall_reg <= tx_lat_fall;
-    end
+    rx_lat_fall_reg <= {1'b0, rx_lat_prev_reg} - {1'b0, cfg_rx_lat};
+    tx_lat_fall_reg <= {1'b0, tx_lat_prev_reg} - {1'b0, cfg_tx_lat};
+    lat_port_ok_reg <= cfg_port_ok;
     // Halve the falling sum by dropping its low bit, which rounds down
     if (step_reg[STEP_SUM]) begin
-      lat_half_reg <= lat_fall_sum[33:1];
+      lat_half_reg <= lat_port_ok_reg ? lat_fall_sum[33:1] : 33'd0;
     end
   end
 
@@ -218,16 +171,15 @@ module mto_exch_chan (
   reg [63:0] pair_c2_next;
   reg [PSTEP_W-1:0] pair_p_reg;
   reg [PSTEP_W-1:0] pair_p_next;
-  reg stale_fup_reg;
-  reg stale_dresp_reg;
-  reg gap_reg;
+  reg [2:0] pair_cnt_reg;
+  reg [2:0] pair_cnt_out_reg;
 
-  wire sync_in = rx_keep_reg && rx_sync_reg;
-  wire fup_in = rx_keep_reg && rx_fup_reg;
-  wire dresp_in = rx_keep_reg && rx_dresp_reg;
-  wire gap = sync_in && last_seq_valid_reg && (rx_seq_reg != last_seq_reg + 16'd1);
-  wire one_step = sync_in && !rx_two_step_reg;
-  wire fup_hit = fup_in && held_sync_valid_reg && (rx_seq_reg == held_sync_seq_reg);
+  wire sync_in = rx_keep && s_rx_sync;
+  wire fup_in = rx_keep && s_rx_fup;
+  wire dresp_in = rx_keep && s_rx_dresp;
+  wire gap = sync_in && last_seq_valid_reg && (s_rx_seq != last_seq_reg + 16'd1);
+  wire one_step = sync_in && !s_rx_two_step;
+  wire fup_hit = fup_in && held_sync_valid_reg && (s_rx_seq == held_sync_seq_reg);
   wire fup_match = fup_hit && !held_sync_old_reg;
 
   // Match Delay_Resps against the Delay_Req table
@@ -242,15 +194,15 @@ module mto_exch_chan (
       .clk             (clk),
       .rst             (rst),
       .clear           (clear),
-      .retire          (step_reg[STEP_RETIRE]),
+      .retire          (step),
       .cfg_exch_timeout(cfg_exch_timeout),
-      .epoch           (epoch_reg),
-      .s_req_valid     (tx_keep_reg),
-      .s_req_seq       (tx_seq_reg),
-      .s_req_ts        (tx_ts_reg),
-      .s_req_pstep     (tx_pstep_reg),
+      .epoch           (epoch),
+      .s_req_valid     (tx_keep),
+      .s_req_seq       (s_tx_seq),
+      .s_req_ts        (s_tx_ts),
+      .s_req_pstep     (s_tx_pstep),
       .s_resp_valid    (dresp_in),
-      .s_resp_seq      (rx_seq_reg),
+      .s_resp_seq      (s_rx_seq),
       .m_hit           (dresp_hit),
       .m_match         (dresp_match),
       .m_ts            (dreq_ts),
@@ -261,9 +213,9 @@ module mto_exch_chan (
 
   // Widen timestamps to the pair operand
   wire [OPD_W-1:0] rx_ts_opd = {
-    rx_ts_reg[`MTO_TS_SEC], 2'b00, rx_ts_reg[`MTO_TS_NS], rx_ts_reg[`MTO_TS_FRAC]
+    s_rx_ts[`MTO_TS_SEC], 2'b00, s_rx_ts[`MTO_TS_NS], s_rx_ts[`MTO_TS_FRAC]
   };
-  wire [OPD_W-1:0] rx_body_opd = {rx_body_reg, 16'd0};
+  wire [OPD_W-1:0] rx_body_opd = {s_rx_body, 16'd0};
   wire [OPD_W-1:0] held_sync_opd = {
     held_sync_ts_reg[`MTO_TS_SEC],
     2'b00,
@@ -282,13 +234,13 @@ module mto_exch_chan (
     pair_kind_next       = KIND_SYNC;
     pair_a_next          = rx_ts_opd;
     pair_b_next          = rx_body_opd;
-    pair_c1_next         = rx_corr_reg;
+    pair_c1_next         = s_rx_corr;
     pair_c2_next         = 64'd0;
-    pair_p_next          = rx_pstep_reg;
+    pair_p_next          = s_rx_pstep;
 
     // Hold a two-step Sync, drop any older one
     if (sync_in) begin
-      held_sync_valid_next = rx_two_step_reg;
+      held_sync_valid_next = s_rx_two_step;
       held_sync_old_next   = 1'b0;
       last_seq_valid_next  = 1'b1;
     end
@@ -300,7 +252,7 @@ module mto_exch_chan (
     if (fup_match) begin
       pair_a_next  = held_sync_opd;
       pair_c1_next = held_sync_corr_reg;
-      pair_c2_next = rx_corr_reg;
+      pair_c2_next = s_rx_corr;
       pair_p_next  = held_sync_pstep_reg;
     end
 
@@ -313,37 +265,36 @@ module mto_exch_chan (
     end
 
     // Retire the held Sync after the last records of the old generation
-    if (step_reg[STEP_RETIRE]) begin
+    if (step) begin
       held_sync_old_next = 1'b1;
     end
   end
 
+  // Register the pairing state, and send its counts one cycle later to keep their cycles
   always @(posedge clk) begin
     if (rst || clear) begin
       held_sync_valid_reg <= 1'b0;
       held_sync_old_reg   <= 1'b0;
       last_seq_valid_reg  <= 1'b0;
       pair_valid_reg      <= 1'b0;
-      stale_fup_reg       <= 1'b0;
-      stale_dresp_reg     <= 1'b0;
-      gap_reg             <= 1'b0;
+      pair_cnt_reg        <= 3'd0;
+      pair_cnt_out_reg    <= 3'd0;
     end else begin
       held_sync_valid_reg <= held_sync_valid_next;
       held_sync_old_reg   <= held_sync_old_next;
       last_seq_valid_reg  <= last_seq_valid_next;
       pair_valid_reg      <= pair_valid_next;
-      stale_fup_reg       <= fup_in && !fup_hit;
-      stale_dresp_reg     <= dresp_in && !dresp_hit;
-      gap_reg             <= gap;
+      pair_cnt_reg        <= {gap, dresp_in && !dresp_hit, fup_in && !fup_hit};
+      pair_cnt_out_reg    <= pair_cnt_reg;
     end
     if (sync_in) begin
-      held_sync_seq_reg   <= rx_seq_reg;
-      held_sync_ts_reg    <= rx_ts_reg;
-      held_sync_corr_reg  <= rx_corr_reg;
-      held_sync_pstep_reg <= rx_pstep_reg;
-      last_seq_reg        <= rx_seq_reg;
+      held_sync_seq_reg   <= s_rx_seq;
+      held_sync_ts_reg    <= s_rx_ts;
+      held_sync_corr_reg  <= s_rx_corr;
+      held_sync_pstep_reg <= s_rx_pstep;
+      last_seq_reg        <= s_rx_seq;
     end
-    if (pair_valid_next) begin
+    if (pair_valid_next || !PAIR_HOLD) begin
       pair_kind_reg <= pair_kind_next;
       pair_a_reg    <= pair_a_next;
       pair_b_reg    <= pair_b_next;
@@ -353,38 +304,46 @@ module mto_exch_chan (
     end
   end
 
-  // Form timestamp differences
-  wire        diff_valid;
-  wire        diff_kind;
-  wire        diff_big;
-  wire [63:0] diff_x;
-  wire [31:0] diff_big_sec;
-  wire [31:0] diff_big_ns;
+  assign m_pair_valid = pair_valid_reg;
+  assign m_pair_kind  = pair_kind_reg;
+  assign m_pair_a     = pair_a_reg;
+  assign m_pair_b     = pair_b_reg;
+  assign m_pair_c1    = pair_c1_reg;
+  assign m_pair_c2    = pair_c2_reg;
+  assign m_pair_p     = pair_p_reg;
 
-  mto_exch_diff u_diff (
-      .clk      (clk),
-      .rst      (rst),
-      .clear    (clear),
-      .s_valid  (pair_valid_reg),
-      .s_kind   (pair_kind_reg),
-      .s_a      (pair_a_reg),
-      .s_b      (pair_b_reg),
-      .s_c1     (pair_c1_reg),
-      .s_c2     (pair_c2_reg),
-      .s_p      (pair_p_reg),
-      .m_valid  (diff_valid),
-      .m_kind   (diff_kind),
-      .m_big    (diff_big),
-      .m_x      (diff_x),
-      .m_big_sec(diff_big_sec),
-      .m_big_ns (diff_big_ns)
-  );
+  // Line up the shared difference with the gate
+  //
+  // A difference that waited a cycle for the shared pipeline goes straight
+  // to the gate, every other one waits here for a cycle.
+  wire        late_valid = s_diff_valid && s_diff_late;
+
+  reg         diff_valid_reg;
+  reg         diff_kind_reg;
+  reg         diff_big_reg;
+  reg  [63:0] diff_x_reg;
+
+  always @(posedge clk) begin
+    if (rst || clear) begin
+      diff_valid_reg <= 1'b0;
+    end else begin
+      diff_valid_reg <= s_diff_valid && !s_diff_late;
+    end
+    diff_kind_reg <= s_diff_kind;
+    diff_big_reg  <= s_diff_big;
+    diff_x_reg    <= s_diff_x;
+  end
+
+  wire        gate_valid = diff_valid_reg || late_valid;
+  wire        gate_kind = late_valid ? s_diff_kind : diff_kind_reg;
+  wire        gate_big = late_valid ? s_diff_big : diff_big_reg;
+  wire [63:0] gate_x = late_valid ? s_diff_x : diff_x_reg;
 
   // Filter the delay and gate outliers
-  wire dly_outlier;
-  wire ofs_outlier;
-  wire gate_reseed;
-  wire offset_sent;
+  wire        dly_outlier;
+  wire        ofs_outlier;
+  wire        gate_reseed;
+  wire        offset_sent;
 
   mto_exch_gate u_gate (
       .clk             (clk),
@@ -401,12 +360,12 @@ module mto_exch_chan (
       .cfg_dly_filt    (cfg_dly_filt),
       .cfg_exch_timeout(cfg_exch_timeout),
       .epoch           (epoch),
-      .s_valid         (diff_valid),
-      .s_kind          (diff_kind),
-      .s_big           (diff_big),
-      .s_x             (diff_x),
-      .s_big_sec       (diff_big_sec),
-      .s_big_ns        (diff_big_ns),
+      .s_valid         (gate_valid),
+      .s_kind          (gate_kind),
+      .s_big           (gate_big),
+      .s_x             (gate_x),
+      .s_big_sec       (gate_x[63:32]),
+      .s_big_ns        (gate_x[31:0]),
       .m_ofs_valid     (m_ofs_valid),
       .m_ofs           (m_ofs),
       .sts_ofs         (sts_ofs),
@@ -428,9 +387,7 @@ module mto_exch_chan (
     gate_reseed,
     ofs_outlier,
     dly_outlier,
-    gap_reg,
-    stale_dresp_reg,
-    stale_fup_reg,
+    pair_cnt_out_reg,
     filtered_reg
   };
 

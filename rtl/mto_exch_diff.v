@@ -5,8 +5,10 @@
 module mto_exch_diff (
     input  wire                    clk,
     input  wire                    rst,
-    input  wire                    clear,
+    input  wire [             1:0] kill,
     input  wire                    s_valid,
+    input  wire                    s_chan,
+    input  wire                    s_late,
     input  wire                    s_kind,
     input  wire [            95:0] s_a,
     input  wire [            95:0] s_b,
@@ -14,11 +16,11 @@ module mto_exch_diff (
     input  wire [            63:0] s_c2,
     input  wire [`MTO_PSTEP_W-1:0] s_p,
     output wire                    m_valid,
+    output wire                    m_chan,
+    output wire                    m_late,
     output wire                    m_kind,
     output wire                    m_big,
-    output wire [            63:0] m_x,
-    output wire [            31:0] m_big_sec,
-    output wire [            31:0] m_big_ns
+    output wire [            63:0] m_x
 );
 
   localparam [34:0] NS_ONE_SEC = 35'd1000000000;
@@ -53,6 +55,8 @@ module mto_exch_diff (
   wire [32:0] corr_lo_sum = {1'b0, csa_sum[31:0]} + {1'b0, csa_carry[31:0]};
 
   reg s1_valid_reg;
+  reg s1_chan_reg;
+  reg s1_late_reg;
   reg s1_kind_reg;
   reg [23:0] s1_sec_lo_reg;
   reg s1_sec_borrow_reg;
@@ -65,25 +69,26 @@ module mto_exch_diff (
   reg [31:0] s1_corr_sum_hi_reg;
   reg [31:0] s1_corr_carry_hi_reg;
 
+  // Drop the work of a channel that restarts, wherever it is
   always @(posedge clk) begin
-    if (rst || clear) begin
+    if (rst) begin
       s1_valid_reg <= 1'b0;
     end else begin
-      s1_valid_reg <= s_valid;
+      s1_valid_reg <= s_valid && !kill[s_chan];
     end
-    if (s_valid) begin
-      s1_kind_reg          <= s_kind;
-      s1_sec_lo_reg        <= sec_lo_diff[23:0];
-      s1_sec_borrow_reg    <= sec_lo_diff[24];
-      s1_a_sec_hi_reg      <= a_sec[47:24];
-      s1_b_sec_hi_reg      <= b_sec[47:24];
-      s1_ns_diff_reg       <= ns_diff;
-      s1_frac_reg          <= frac_diff[15:0];
-      s1_frac_borrow_reg   <= frac_diff[16];
-      s1_corr_lo_reg       <= corr_lo_sum;
-      s1_corr_sum_hi_reg   <= csa_sum[63:32];
-      s1_corr_carry_hi_reg <= csa_carry[63:32];
-    end
+    s1_chan_reg          <= s_chan;
+    s1_late_reg          <= s_late;
+    s1_kind_reg          <= s_kind;
+    s1_sec_lo_reg        <= sec_lo_diff[23:0];
+    s1_sec_borrow_reg    <= sec_lo_diff[24];
+    s1_a_sec_hi_reg      <= a_sec[47:24];
+    s1_b_sec_hi_reg      <= b_sec[47:24];
+    s1_ns_diff_reg       <= ns_diff;
+    s1_frac_reg          <= frac_diff[15:0];
+    s1_frac_borrow_reg   <= frac_diff[16];
+    s1_corr_lo_reg       <= corr_lo_sum;
+    s1_corr_sum_hi_reg   <= csa_sum[63:32];
+    s1_corr_carry_hi_reg <= csa_carry[63:32];
   end
 
   // Subtract high seconds, apply the fraction borrow
@@ -93,6 +98,8 @@ module mto_exch_diff (
   wire [31:0] corr_hi_sum = s1_corr_sum_hi_reg + s1_corr_carry_hi_reg + {31'd0, s1_corr_lo_reg[32]};
 
   reg s2_valid_reg;
+  reg s2_chan_reg;
+  reg s2_late_reg;
   reg s2_kind_reg;
   reg [48:0] s2_dsec_reg;
   reg [33:0] s2_ns_adj_reg;
@@ -101,19 +108,19 @@ module mto_exch_diff (
   reg [31:0] s2_big_ns_reg;
 
   always @(posedge clk) begin
-    if (rst || clear) begin
+    if (rst) begin
       s2_valid_reg <= 1'b0;
     end else begin
-      s2_valid_reg <= s1_valid_reg;
+      s2_valid_reg <= s1_valid_reg && !kill[s1_chan_reg];
     end
-    if (s1_valid_reg) begin
-      s2_kind_reg   <= s1_kind_reg;
-      s2_dsec_reg   <= {sec_hi_diff, s1_sec_lo_reg};
-      s2_ns_adj_reg <= ns_adj;
-      s2_frac_reg   <= s1_frac_reg;
-      s2_corr_reg   <= {corr_hi_sum, s1_corr_lo_reg[31:0]};
-      s2_big_ns_reg <= s1_ns_diff_reg[31:0];
-    end
+    s2_chan_reg   <= s1_chan_reg;
+    s2_late_reg   <= s1_late_reg;
+    s2_kind_reg   <= s1_kind_reg;
+    s2_dsec_reg   <= {sec_hi_diff, s1_sec_lo_reg};
+    s2_ns_adj_reg <= ns_adj;
+    s2_frac_reg   <= s1_frac_reg;
+    s2_corr_reg   <= {corr_hi_sum, s1_corr_lo_reg[31:0]};
+    s2_big_ns_reg <= s1_ns_diff_reg[31:0];
   end
 
   // Check the seconds range and fold seconds into nanoseconds
@@ -139,93 +146,91 @@ module mto_exch_diff (
   end
 
   wire [34:0] tot_ns = {s2_ns_adj_reg[33], s2_ns_adj_reg} + sec_ns;
+  wire        big = !(dsec_small || dsec_small_neg);
+
+  // Carry the seconds and nanoseconds of a big pair in x, which it leaves unused
+  wire [63:0] d_next = big ? {big_sec, s2_big_ns_reg} : {{13{tot_ns[34]}}, tot_ns, s2_frac_reg};
+  wire [63:0] corr_next = big ? 64'd0 : s2_corr_reg;
 
   reg         s3_valid_reg;
+  reg         s3_chan_reg;
+  reg         s3_late_reg;
   reg         s3_kind_reg;
   reg         s3_big_reg;
-  reg  [50:0] s3_d_reg;
+  reg  [63:0] s3_d_reg;
   reg  [63:0] s3_corr_reg;
-  reg  [31:0] s3_big_sec_reg;
-  reg  [31:0] s3_big_ns_reg;
 
   always @(posedge clk) begin
-    if (rst || clear) begin
+    if (rst) begin
       s3_valid_reg <= 1'b0;
     end else begin
-      s3_valid_reg <= s2_valid_reg;
+      s3_valid_reg <= s2_valid_reg && !kill[s2_chan_reg];
     end
-    if (s2_valid_reg) begin
-      s3_kind_reg    <= s2_kind_reg;
-      s3_big_reg     <= !(dsec_small || dsec_small_neg);
-      s3_d_reg       <= {tot_ns, s2_frac_reg};
-      s3_corr_reg    <= s2_corr_reg;
-      s3_big_sec_reg <= big_sec;
-      s3_big_ns_reg  <= s2_big_ns_reg;
-    end
+    s3_chan_reg <= s2_chan_reg;
+    s3_late_reg <= s2_late_reg;
+    s3_kind_reg <= s2_kind_reg;
+    s3_big_reg  <= big;
+    s3_d_reg    <= d_next;
+    s3_corr_reg <= corr_next;
   end
 
   // Subtract the correction, low half
   wire [32:0] x_lo_diff = {1'b0, s3_d_reg[31:0]} - {1'b0, s3_corr_reg[31:0]};
 
   reg         s4_valid_reg;
+  reg         s4_chan_reg;
+  reg         s4_late_reg;
   reg         s4_kind_reg;
   reg         s4_big_reg;
   reg  [31:0] s4_x_lo_reg;
   reg         s4_borrow_reg;
-  reg  [18:0] s4_d_hi_reg;
+  reg  [31:0] s4_d_hi_reg;
   reg  [31:0] s4_corr_hi_reg;
-  reg  [31:0] s4_big_sec_reg;
-  reg  [31:0] s4_big_ns_reg;
 
   always @(posedge clk) begin
-    if (rst || clear) begin
+    if (rst) begin
       s4_valid_reg <= 1'b0;
     end else begin
-      s4_valid_reg <= s3_valid_reg;
+      s4_valid_reg <= s3_valid_reg && !kill[s3_chan_reg];
     end
-    if (s3_valid_reg) begin
-      s4_kind_reg    <= s3_kind_reg;
-      s4_big_reg     <= s3_big_reg;
-      s4_x_lo_reg    <= x_lo_diff[31:0];
-      s4_borrow_reg  <= x_lo_diff[32];
-      s4_d_hi_reg    <= s3_d_reg[50:32];
-      s4_corr_hi_reg <= s3_corr_reg[63:32];
-      s4_big_sec_reg <= s3_big_sec_reg;
-      s4_big_ns_reg  <= s3_big_ns_reg;
-    end
+    s4_chan_reg    <= s3_chan_reg;
+    s4_late_reg    <= s3_late_reg;
+    s4_kind_reg    <= s3_kind_reg;
+    s4_big_reg     <= s3_big_reg;
+    s4_x_lo_reg    <= x_lo_diff[31:0];
+    s4_borrow_reg  <= x_lo_diff[32];
+    s4_d_hi_reg    <= s3_d_reg[63:32];
+    s4_corr_hi_reg <= s3_corr_reg[63:32];
   end
 
   // Subtract the correction, high half
-  wire [31:0] x_hi_diff = {{13{s4_d_hi_reg[18]}}, s4_d_hi_reg} - s4_corr_hi_reg -
-      {31'd0, s4_borrow_reg};
+  wire [31:0] x_hi_diff = s4_d_hi_reg - s4_corr_hi_reg - {31'd0, s4_borrow_reg};
 
   reg s5_valid_reg;
+  reg s5_chan_reg;
+  reg s5_late_reg;
   reg s5_kind_reg;
   reg s5_big_reg;
   reg [63:0] s5_x_reg;
-  reg [31:0] s5_big_sec_reg;
-  reg [31:0] s5_big_ns_reg;
 
   always @(posedge clk) begin
-    if (rst || clear) begin
+    if (rst) begin
       s5_valid_reg <= 1'b0;
     end else begin
-      s5_valid_reg <= s4_valid_reg;
+      s5_valid_reg <= s4_valid_reg && !kill[s4_chan_reg];
     end
-    if (s4_valid_reg) begin
-      s5_kind_reg    <= s4_kind_reg;
-      s5_big_reg     <= s4_big_reg;
-      s5_x_reg       <= {x_hi_diff, s4_x_lo_reg};
-      s5_big_sec_reg <= s4_big_sec_reg;
-      s5_big_ns_reg  <= s4_big_ns_reg;
-    end
+    s5_chan_reg <= s4_chan_reg;
+    s5_late_reg <= s4_late_reg;
+    s5_kind_reg <= s4_kind_reg;
+    s5_big_reg  <= s4_big_reg;
+    s5_x_reg    <= {x_hi_diff, s4_x_lo_reg};
   end
 
-  assign m_valid   = s5_valid_reg;
-  assign m_kind    = s5_kind_reg;
-  assign m_big     = s5_big_reg;
-  assign m_x       = s5_x_reg;
-  assign m_big_sec = s5_big_sec_reg;
-  assign m_big_ns  = s5_big_ns_reg;
+  assign m_valid = s5_valid_reg;
+  assign m_chan  = s5_chan_reg;
+  assign m_late  = s5_late_reg;
+  assign m_kind  = s5_kind_reg;
+  assign m_big   = s5_big_reg;
+  assign m_x     = s5_x_reg;
 
 endmodule

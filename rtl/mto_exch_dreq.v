@@ -170,6 +170,8 @@ module mto_exch_dreq (
   reg                 expire_next;
   reg                 evict_reg;
   reg                 expire_reg;
+  reg                 evict_out_reg;
+  reg                 expire_out_reg;
 
   always @* begin
     expire_sum          = {{(SUM_W - BACKLOG_W) {1'b0}}, expire_backlog_reg} + expire_count;
@@ -178,15 +180,20 @@ module mto_exch_dreq (
     expire_backlog_next = expire_left[BACKLOG_W-1:0];
   end
 
+  // Send the increments one cycle later, as the other pairing counts
   always @(posedge clk) begin
     if (rst || clear) begin
       evict_reg          <= 1'b0;
       expire_reg         <= 1'b0;
       expire_backlog_reg <= {BACKLOG_W{1'b0}};
+      evict_out_reg      <= 1'b0;
+      expire_out_reg     <= 1'b0;
     end else begin
       evict_reg          <= evict;
       expire_reg         <= expire_next;
       expire_backlog_reg <= expire_backlog_next;
+      evict_out_reg      <= evict_reg;
+      expire_out_reg     <= expire_reg;
     end
   end
 
@@ -194,7 +201,7 @@ module mto_exch_dreq (
   assign m_match    = |(resp_hit & ~old_reg);
   assign m_ts       = match_ts;
   assign m_pstep    = match_pstep;
-  assign evict_inc  = evict_reg;
-  assign expire_inc = expire_reg;
+  assign evict_inc  = evict_out_reg;
+  assign expire_inc = expire_out_reg;
 
 endmodule

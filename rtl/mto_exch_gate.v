@@ -39,15 +39,16 @@ module mto_exch_gate (
   localparam KIND_DELAY = 1'b1;
 
   // |x| > gate for a 65-bit signed x and an unsigned gate
+  //
+  // A negative x passes when ~x >= gate, so the sign bit joins the compare
+  // as its lowest bit and one comparator serves both signs.
   function beyond_gate;
     input [64:0] x;
     input [31:0] gate;
+    reg [63:0] mag;
     begin
-      if (x[64]) begin
-        beyond_gate = (x[64:32] != {33{1'b1}}) || (x[31:0] <= ~gate);
-      end else begin
-        beyond_gate = (x[64:32] != 33'd0) || (x[31:0] > gate);
-      end
+      mag         = x[63:0] ^ {64{x[64]}};
+      beyond_gate = (mag[63:32] != 32'd0) || ({mag[31:0], x[64]} > {gate, 1'b0});
     end
   endfunction
 
@@ -101,13 +102,11 @@ module mto_exch_gate (
     if (sync_ok) begin
       ms_last_reg <= s_x;
     end
-    if (sync_ok || delay_ok) begin
-      pre1_kind_reg      <= s_kind;
-      pre1_lo_reg        <= pre_lo_sum[31:0];
-      pre1_carry_reg     <= pre_lo_sum[32];
-      pre1_x_hi_reg      <= s_x[63:32];
-      pre1_addend_hi_reg <= addend[63:32];
-    end
+    pre1_kind_reg      <= s_kind;
+    pre1_lo_reg        <= pre_lo_sum[31:0];
+    pre1_carry_reg     <= pre_lo_sum[32];
+    pre1_x_hi_reg      <= s_x[63:32];
+    pre1_addend_hi_reg <= addend[63:32];
   end
 
   // Add the high half and halve the delay sum
@@ -127,10 +126,8 @@ module mto_exch_gate (
     end else begin
       pre2_valid_reg <= pre1_valid_reg;
     end
-    if (pre1_valid_reg) begin
-      pre2_kind_reg  <= pre1_kind_reg;
-      pre2_value_reg <= pre_value;
-    end
+    pre2_kind_reg  <= pre1_kind_reg;
+    pre2_value_reg <= pre_value;
   end
 
   // Subtract mpd_f, low half
@@ -142,7 +139,7 @@ module mto_exch_gate (
 
   reg         e0_valid_reg;
   reg         e0_kind_reg;
-  reg  [63:0] e0_value_reg;
+  reg  [31:0] e0_value_hi_reg;
   reg  [31:0] e0_lo_reg;
   reg         e0_carry_reg;
 
@@ -152,22 +149,19 @@ module mto_exch_gate (
     end else begin
       e0_valid_reg <= e0_take;
     end
-    if (e0_take) begin
-      e0_kind_reg  <= pre2_kind_reg;
-      e0_value_reg <= pre2_value_reg;
-      e0_lo_reg    <= e0_lo_diff[31:0];
-      e0_carry_reg <= e0_lo_diff[32];
-    end
+    e0_kind_reg     <= pre2_kind_reg;
+    e0_value_hi_reg <= pre2_value_reg[63:32];
+    e0_lo_reg       <= e0_lo_diff[31:0];
+    e0_carry_reg    <= e0_lo_diff[32];
   end
 
   // Subtract mpd_f, high half
-  wire [32:0] e1_hi_diff = {e0_value_reg[63], e0_value_reg[63:32]} +
+  wire [32:0] e1_hi_diff = {e0_value_hi_reg[31], e0_value_hi_reg} +
                            {~mpd_f_reg[63], ~mpd_f_reg[63:32]} +
                            {32'd0, e0_carry_reg};
 
   reg e1_valid_reg;
   reg e1_kind_reg;
-  reg [63:0] e1_value_reg;
   reg [64:0] e1_diff_reg;
 
   always @(posedge clk) begin
@@ -176,14 +170,16 @@ module mto_exch_gate (
     end else begin
       e1_valid_reg <= e0_valid_reg;
     end
-    if (e0_valid_reg) begin
-      e1_kind_reg  <= e0_kind_reg;
-      e1_value_reg <= e0_value_reg;
-      e1_diff_reg  <= {e1_hi_diff, e0_lo_reg};
-    end
+    e1_kind_reg <= e0_kind_reg;
+    e1_diff_reg <= {e1_hi_diff, e0_lo_reg};
   end
 
   // Gate the delay and step the filter, low half
+  wire dly_take_seed;
+  wire dly_take_filt;
+  wire dly_reject;
+  wire dly_restart;
+
   wire e1_delay = e1_valid_reg && (e1_kind_reg == KIND_DELAY);
   wire signed [64:0] d_signed = e1_diff_reg;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -192,16 +188,12 @@ module mto_exch_gate (
   // Round half up by adding bit k-1 of d as a carry, which saves an adder in the loop
   wire [15:0] d_low = e1_diff_reg[15:0];
   wire d_round = (cfg_dly_filt != 4'd0) && d_low[cfg_dly_filt-4'd1];
-  // Shift mpd_f in an empty slot after a generation change, through the same adders
-  wire [31:0] filt_lo_step = shift_valid ? shift_value[31:0] : d_shifted[31:0];
-  wire filt_lo_carry = !shift_valid && d_round;
-  wire [32:0] filt_lo_sum = {1'b0, mpd_f_reg[31:0]} + {1'b0, filt_lo_step} + {32'd0, filt_lo_carry};
+  // Seed mpd_f as mpd_f + d, and shift it in an empty slot after a
+  // generation change, all through the same adders
+  wire [63:0] filt_step = dly_take_seed ? e1_diff_reg[63:0] : d_shifted[63:0];
+  wire [31:0] filt_lo_step = shift_valid ? shift_value[31:0] : filt_step[31:0];
+  wire filt_lo_carry = !shift_valid && !dly_take_seed && d_round;
   wire dly_beyond = (cfg_dly_gate != 32'd0) && beyond_gate(e1_diff_reg, cfg_dly_gate);
-
-  wire dly_take_seed;
-  wire dly_take_filt;
-  wire dly_reject;
-  wire dly_restart;
 
   mto_exch_outlier u_dly_outlier (
       .clk         (clk),
@@ -218,13 +210,20 @@ module mto_exch_gate (
   );
 
   // Compare the offset with the prediction, low half
-  wire [32:0] q_lo_diff = {1'b0, e1_diff_reg[31:0]} + {1'b0, ~pred_reg[31:0]} + 33'd1;
+  //
+  // A delay sample, a shift and an offset never meet in one stage, so the
+  // filter step and the compare share one adder here and one in the next stage.
+  wire        lo_filt = shift_valid || (e1_kind_reg == KIND_DELAY);
+  wire [31:0] lo_a = lo_filt ? mpd_f_reg[31:0] : e1_diff_reg[31:0];
+  wire [31:0] lo_b = lo_filt ? filt_lo_step : ~pred_reg[31:0];
+  wire        lo_carry = lo_filt ? filt_lo_carry : 1'b1;
+  wire [32:0] lo_sum = {1'b0, lo_a} + {1'b0, lo_b} + {32'd0, lo_carry};
 
   reg         e2_valid_reg;
   reg         e2_kind_reg;
   reg         e2_seed_reg;
   reg         e2_filt_reg;
-  reg  [63:0] e2_value_reg;
+  reg  [31:0] e2_ofs_lo_reg;
   reg  [31:0] e2_lo_reg;
   reg         e2_carry_reg;
   reg  [31:0] e2_hi_reg;
@@ -255,46 +254,34 @@ module mto_exch_gate (
     end else begin
       e2_shift_reg <= shift_valid;
     end
+    e2_kind_reg   <= e1_kind_reg;
+    e2_ofs_lo_reg <= e1_diff_reg[31:0];
+    e2_lo_reg     <= lo_sum[31:0];
+    e2_carry_reg  <= lo_sum[32];
     if (shift_valid) begin
-      e2_lo_reg    <= filt_lo_sum[31:0];
-      e2_carry_reg <= filt_lo_sum[32];
-      e2_hi_reg    <= shift_value[63:32];
-    end else if (e1_valid_reg) begin
-      e2_kind_reg <= e1_kind_reg;
-      if (e1_kind_reg == KIND_DELAY) begin
-        e2_value_reg <= e1_value_reg;
-        e2_lo_reg    <= filt_lo_sum[31:0];
-        e2_carry_reg <= filt_lo_sum[32];
-        e2_hi_reg    <= d_shifted[63:32];
-      end else begin
-        e2_value_reg <= e1_diff_reg[63:0];
-        e2_lo_reg    <= q_lo_diff[31:0];
-        e2_carry_reg <= q_lo_diff[32];
-        e2_hi_reg    <= e1_diff_reg[63:32];
-      end
+      e2_hi_reg <= shift_value[63:32];
+    end else if (e1_kind_reg == KIND_DELAY) begin
+      e2_hi_reg <= filt_step[63:32];
+    end else begin
+      e2_hi_reg <= e1_diff_reg[63:32];
     end
   end
 
-  // Step the filter, high half
-  wire [31:0] filt_hi_sum = mpd_f_reg[63:32] + e2_hi_reg + {31'd0, e2_carry_reg};
+  // Step the filter or compare the offset, high half
+  wire hi_filt = e2_shift_reg || (e2_kind_reg == KIND_DELAY);
+  wire [32:0] hi_a = hi_filt ? {mpd_f_reg[63], mpd_f_reg[63:32]} : {e2_hi_reg[31], e2_hi_reg};
+  wire [32:0] hi_b = hi_filt ? {e2_hi_reg[31], e2_hi_reg} : {~pred_reg[63], ~pred_reg[63:32]};
+  wire [32:0] hi_sum = hi_a + hi_b + {32'd0, e2_carry_reg};
 
   always @(posedge clk) begin
     if (rst) begin
       mpd_f_reg <= 64'd0;
     end else if (e2_shift_reg) begin
-      mpd_f_reg <= {filt_hi_sum, e2_lo_reg};
-    end else if (!clear) begin
-      if (e2_seed_reg) begin
-        mpd_f_reg <= e2_value_reg;
-      end else if (e2_filt_reg) begin
-        mpd_f_reg <= {filt_hi_sum, e2_lo_reg};
-      end
+      mpd_f_reg <= {hi_sum[31:0], e2_lo_reg};
+    end else if (!clear && (e2_seed_reg || e2_filt_reg)) begin
+      mpd_f_reg <= {hi_sum[31:0], e2_lo_reg};
     end
   end
-
-  // Compare the offset with the prediction, high half
-  wire [32:0] q_hi_diff = {e2_hi_reg[31], e2_hi_reg} + {~pred_reg[63], ~pred_reg[63:32]} +
-                          {32'd0, e2_carry_reg};
 
   reg e3_valid_reg;
   reg [63:0] e3_ofs_reg;
@@ -306,10 +293,8 @@ module mto_exch_gate (
     end else begin
       e3_valid_reg <= e2_valid_reg && (e2_kind_reg == KIND_SYNC);
     end
-    if (e2_valid_reg && (e2_kind_reg == KIND_SYNC)) begin
-      e3_ofs_reg <= e2_value_reg;
-      e3_q_reg   <= {q_hi_diff, e2_lo_reg};
-    end
+    e3_ofs_reg <= {e2_hi_reg, e2_ofs_lo_reg};
+    e3_q_reg   <= {hi_sum, e2_lo_reg};
   end
 
   // Gate the offset
@@ -337,7 +322,6 @@ module mto_exch_gate (
   wire        ofs_take = ofs_take_seed || ofs_take_inside;
 
   reg         ofs_valid_reg;
-  reg  [63:0] ofs_reg;
   reg         ofs_outlier_reg;
   reg         ofs_restart_reg;
   reg         ofs_seen_reg;
@@ -358,10 +342,8 @@ module mto_exch_gate (
       end
     end
     if (rst) begin
-      ofs_reg  <= 64'd0;
       pred_reg <= 64'd0;
     end else if (ofs_take && !clear) begin
-      ofs_reg  <= e3_ofs_reg;
       pred_reg <= e3_ofs_reg;
     end
   end
@@ -408,7 +390,7 @@ module mto_exch_gate (
   end
 
   assign m_ofs_valid = ofs_valid_reg;
-  assign m_ofs       = ofs_reg;
+  assign m_ofs       = pred_reg;
   assign sts_ofs     = pred_reg;
   assign sts_mpd     = sts_mpd_reg;
   assign sts_ofs_big = big_reg;

@@ -12,6 +12,8 @@ module mto_exch_chk (
     input logic        s_rx_valid,
     input logic        s_tx_valid,
     input logic        pair_valid,
+    input logic        late_valid,
+    input logic        aligned_valid,
     input logic [ 2:0] filtered_left,
     input logic        gate_in_valid,
     input logic        gate_st0_valid,
@@ -50,7 +52,7 @@ module mto_exch_chk (
   // A generation change keeps its five cycles free of completing records, so the
   // shift of mpd_f finds the filter slot empty and every reader sees it
   a_step_slot :
-  assert property (step |-> ##3 !pair_valid [* 5])
+  assert property (step |-> ##2 !pair_valid [* 5])
   else $error("mto_exch: completing record within five cycles of a generation change");
   a_step_spacing :
   assert property (step |=> !step [* 13])
@@ -63,6 +65,12 @@ module mto_exch_chk (
   // A restart clears the retired Sync
   a_clear_old :
   assert property (clear |=> !held_old);
+
+  // A difference that waited for the shared pipeline never meets the one
+  // held for alignment, so the gate gets one sample at a time in order
+  a_late_alone :
+  assert property (!(late_valid && aligned_valid))
+  else $error("mto_exch: two differences reach one gate together");
 
   // Gate stages never hold two samples that share state
   a_gate_spacing :
@@ -215,6 +223,49 @@ module mto_exch_dreq_chk #(
 
 endmodule
 
+module mto_exch_arb_chk (
+    input logic clk,
+    input logic rst,
+    input logic cand_clear,
+    input logic wait_reg,
+    input logic s_ref_valid,
+    input logic s_cand_valid,
+    input logic m_valid,
+    input logic m_chan,
+    input logic m_late
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (rst);
+
+  // A candidate pair waits at most one cycle, and no pair of either channel
+  // arrives while it waits, so none is lost or overtaken
+  a_wait_bound :
+  assert property (wait_reg |-> !s_ref_valid && !s_cand_valid)
+  else $error("mto_exch_arb: pair arrived while a candidate pair waits");
+  a_wait_issued :
+  assert property (wait_reg |-> m_valid && m_chan && m_late);
+  a_ref_first :
+  assert property (s_ref_valid |-> m_valid && !m_chan && !m_late);
+  a_wait_set :
+  assert property (disable iff (rst || cand_clear) s_ref_valid && s_cand_valid |=> wait_reg);
+
+endmodule
+
+bind mto_exch_arb mto_exch_arb_chk u_arb_chk (
+    .clk         (clk),
+    .rst         (rst),
+    .cand_clear  (cand_clear),
+    .wait_reg    (wait_reg),
+    .s_ref_valid (s_ref_valid),
+    .s_cand_valid(s_cand_valid),
+    .m_valid     (m_valid),
+    .m_chan      (m_chan),
+    .m_late      (m_late)
+);
+
 bind mto_exch_chan mto_exch_chk u_exch_chk (
     .clk             (clk),
     .rst             (rst),
@@ -224,9 +275,11 @@ bind mto_exch_chan mto_exch_chk u_exch_chk (
     .shift_write     (u_gate.e2_shift_reg),
     .dly_write       (u_gate.e2_seed_reg || u_gate.e2_filt_reg),
     .held_old        (held_sync_old_reg),
-    .s_rx_valid      (s_rx_valid),
-    .s_tx_valid      (s_tx_valid),
+    .s_rx_valid      (s_rx_used),
+    .s_tx_valid      (s_tx_used),
     .pair_valid      (pair_valid_reg),
+    .late_valid      (late_valid),
+    .aligned_valid   (diff_valid_reg),
     .filtered_left   (filtered_left),
     .gate_in_valid   (u_gate.pre2_valid_reg),
     .gate_st0_valid  (u_gate.e0_valid_reg),

@@ -1875,8 +1875,8 @@ module tb_exchm;
   // No completing record in the commit cycle and the 4 after it, as in the core
   localparam int COMMIT_CLEAR = 5;
 
-  // The model reads EXCH_TIMEOUT in the epoch cycle, the core 2 cycles later, so keep epochs
-  // out of the 2 cycles before a commit
+  // The model reads EXCH_TIMEOUT in the epoch cycle and the core one cycle later, so keep
+  // epochs out of the cycles just before a commit
   localparam int EPOCH_CLEAR = 3;
   longint tot_commits, tot_restarts, tot_lat_commits, tot_in_sync, tot_in_dreq;
   longint tot_fup_released, tot_dresp_released;
