@@ -452,3 +452,56 @@ already name.
        a candidate on the reference port is legal and is never a
        switchover, and a new width applies from the next pulse.
      - ``unit-regs``, ``unit-exch`` and ``unit-tod`` directed cases.
+
+Exchange size
+-------------
+
+The flow's synthesis of ``mto_exch`` for the unit layout showed the finding
+below. It was fixed without a separate review, and every output of the
+exchange keeps its values and cycles, which the reference model checks in
+``unit-exch`` and ``unit-exchm``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - At one port ``mto_exch`` mapped to 47,166 cells with 9,187 flops,
+       more than one place and route run can take. Each channel had its
+       own difference pipeline although the two channels rarely complete a
+       pair in the same cycle, the record fields were registered twice on
+       the way to the pairing stage, and most pipeline registers held their
+       value when no sample passed.
+     - major
+     - The channels share one difference pipeline. A candidate pair that
+       meets a reference pair waits one cycle in its own pair registers and
+       then skips the alignment register in front of its gate, and its
+       results appear in their documented cycles. Because completing
+       records of one channel are at least 4 cycles apart, the reference
+       cannot ask in the next cycle and nothing overwrites a waiting pair.
+       The port select compares the filter fields before its register, and
+       the pairing stage runs one cycle after the record instead of two.
+       Its counts leave one cycle later to keep their cycles.
+       ``EXCH_TIMEOUT`` is read by the Delay_Req table in cycle n + 1
+       instead of n + 2 for this reason. In the core a commit is applied at
+       an epoch and seen from the next cycle, and the table reads the same
+       value in either cycle. The delay filters and gates stay one per
+       channel. Their state is read in fixed cycles, and a shared gate would
+       move the candidate's results by a cycle whenever both channels
+       complete a pair together. Pipeline
+       registers load in every cycle, the offset register that duplicated
+       the prediction is gone, the filter is seeded through its own adder,
+       the filter step and the offset compare share their adders, and a big
+       Sync pair carries its seconds and nanoseconds in the difference
+       itself. With one port both channels select the same record bits,
+       and synthesis keeps one copy. The unit now maps to 29,142 cells with
+       6,086 flops (``doc/implementation.rst``).
+     - ``unit-exch`` and ``unit-exchm`` against the reference model, the
+       bound assertions ``a_wait_bound``, ``a_wait_issued``, ``a_ref_first``
+       and ``a_late_alone``, the exchange rows of the mutant table, and the
+       closed-loop tests that use the exchange.

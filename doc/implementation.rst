@@ -313,6 +313,26 @@ other sizes than this table. The synthesis step of ``make layout`` mapped
 ``mto_exch`` to 47,166 cells with 9,187 flops, ``mto_servo`` to 22,303
 cells and ``mto_ddmtd`` to 13,846 cells.
 
+``mto_exch`` was reduced after that run, with every output unchanged (see
+Exchange size in ``doc/design_review.rst``). You measure one unit with the
+flow's own synthesis, for example::
+
+   TMPDIR=/tmp TERM=xterm make -C $FLOW_HOME DESIGN_CONFIG=$PWD/syn/mto_exch.mk \
+       WORK_HOME=$PWD/build/exch_synth synth
+
+and read ``build/exch_synth/reports/asap7/mto_exch/base/synth_stat.txt``.
+Note that the step reports an error after that file is written, when
+OpenROAD reads the netlist with the unit SDC (STA-2204 from
+``mto_reference_pin``). The error does not touch the figures, and it
+appeared in both runs below.
+
+============  ======  =====  ==========
+Commit        Cells   Flops  Area (um2)
+============  ======  =====  ==========
+``e7f2e65``   47,166  9,187  7,061.8
+``2106eb4``   29,142  6,086  4,542.6
+============  ======  =====  ==========
+
 Unit layout
 -----------
 

@@ -1577,7 +1577,7 @@ Point                          Reason
 22, 23, 30, 37, 39, 46, 53     ``data_masks``. They are constant functions that
 and 55                         form the XOR masks of the localparams at
                                elaboration and never run in simulation.
-``mto_exch_chan.v`` line 136,  The clamp of the FILTERED backlog at 3. RX and TX
+``mto_exch_chan.v`` line 91,   The clamp of the FILTERED backlog at 3. RX and TX
 branch taken                   records of one port are at least 9 cycles apart,
                                so at most one increment is ever held and the
                                clamp is defensive.
@@ -1651,7 +1651,7 @@ Mutation testing
 Mutation testing measures whether the unit testbenches notice real faults in
 the RTL. A mutant is a deliberate one-line fault. It is applied to a copy of
 the tree under ``build/mutants`` and never to ``rtl/``. The table
-``dv/mutants/mutants.csv`` holds 50 live mutants, 25 on control lines and 25
+``dv/mutants/mutants.csv`` holds 48 live mutants, 23 on control lines and 25
 on data lines. A row whose line has left the RTL is marked ``gone`` and stays
 in the table. The table is committed before any mutant is run, and the runs
 fill in only its ``result`` column.
@@ -1802,7 +1802,12 @@ first and is killed by its helper reset case, which checks that the phase
 returns only after a fresh ``fdet``. Of the 30 rows live after that draw,
 25 are killed, 4 proved equivalent and 1 waived. M12 and M18 survived once a generation change stopped restarting
 the exchange, and are killed by the ``tb_exch`` case that cuts a completing
-Sync short with a restart at every stage of the offset pipeline.
+Sync short with a restart at every stage of the offset pipeline. Their lines
+left the exchange later, when the two channels came to share one difference
+pipeline and the pairing stage moved one cycle earlier, so both rows are
+marked ``gone``. The other exchange rows follow their lines to the new line
+numbers, and M35 and M53 also to the new indentation of their unchanged
+statements.
 
 The fourth draw (seed ``1588d``) added M38 to M57. It took four rows each
 from ``mto_txts.v``, ``mto_txts_edit.v`` and ``mto_rxts.v``, which had one
@@ -1839,13 +1844,11 @@ M01    ``mto_servo.v`` 184             Gone (the line left the servo)
 M02    ``mto_exch_diff.v`` 76          Killed by the ``tb_exch`` case with
                                        nanoseconds fields above 2^31
 M06    ``mto_ddmtd_tracker.v`` 167     Equivalent, proved with PDR
-M12    ``mto_exch_diff.v`` 54          Killed by the ``tb_exch`` case that
-                                       cuts a completing Sync short with a
-                                       restart at every pipeline stage
+M12    ``mto_exch_diff.v`` 54          Gone (the line left the difference
+                                       pipeline)
 M15    ``mto_tod_pulse.v`` 54          Equivalent, proved with PDR
 M17    ``mto_ddmtd_tracker.v`` 100     Equivalent, proved with SAT
-M18    ``mto_exch_chan.v`` 89          Killed by the same restart case as
-                                       M12
+M18    ``mto_exch_chan.v`` 89          Gone (the line left the channel)
 M19    ``mto_exch_gate.v`` 253         Gone (the line left the gate)
 M27    ``mto_servo.v`` 560             Waived, see the table
 M29    ``mto_ram_1r1w.v`` 65           Equivalent, proved with SAT for the
@@ -1881,7 +1884,7 @@ M56    ``mto_regs_decode.v`` 252       control  Killed by the ``a_rx_pop_not_emp
 M57    ``mto_regs.v`` 351              control  Killed by the ``a_step_with_commit`` assertion
 =====  ==============================  =======  ====================================
 
-Of the 50 live rows, 41 are killed, 5 proved equivalent and 1 waived. M43,
+Of the 48 live rows, 39 are killed, 5 proved equivalent and 1 waived. M43,
 M50 and M51 survived their unit tests and have neither a new test nor a
 proof, so their ``result`` stays empty and ``make mutants`` leaves them out
 until they have one. M51 swaps the two saturation values of the servo's

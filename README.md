@@ -75,7 +75,7 @@ checkers are SystemVerilog.
 | `make top-<test>` | one closed-loop test from `dv/tests/ci_tests.txt` or `dv/tests/long_tests.txt` |
 | `make regs` | regenerates the register files from `doc/registers.csv` |
 | `make pcap-check` | writes the one-step frames of `unit-txts` to a pcap file and compares tshark's decode with the model |
-| `make mutants` | runs every mutant of `dv/mutants/mutants.csv` that has a result (47 live rows) on copies under `build/mutants`; `MUTANT_ARGS=--pending` adds the rows not yet run |
+| `make mutants` | runs every mutant of `dv/mutants/mutants.csv` that has a result (45 live rows) on copies under `build/mutants`; `MUTANT_ARGS=--pending` adds the rows not yet run |
 | `make long` | parameter-range and resolution runs of `dv/tests/long_tests.txt` and the full runs of the units in `dv/tests/unit_subsets.txt`, outside CI |
 | `make coverage` | line, branch, toggle and covergroup coverage of the unit benches and CI tests, with a summary per unit, outside CI |
 | `make synth` | ORFS synthesis for ASAP7 with the units kept as hierarchy, and OpenSTA timing at both corners, outside CI |
@@ -132,7 +132,7 @@ commit dfea1a1, before those changes.
 | Delay_Req table, offset age and candidate channel against the reference model | bit-exact | 13,455 directed checks; 335 checks on 24 random streams of 100,000 cycles | `unit-exch`, `unit-exchm` |
 | Cells, default build (4 ports, N = 14, depth 16) (S) | | 452,024 cells, 66,459 um2 | `make synth` |
 | Worst setup slack at the slow corner: clk / hclk / rx_clk (S) | >= 0 | +634.3 ps / +63.6 ps / +51.6 ps | `make synth` |
-| Mutants: killed / proved equivalent / waived, of the 50 live rows | at most 2 waived | 41 / 5 / 1, with 3 survivors of the fourth draw (M43, M50, M51) still open and 7 rows gone | `make mutants` |
+| Mutants: killed / proved equivalent / waived, of the 48 live rows | at most 2 waived | 39 / 5 / 1, with 3 survivors of the fourth draw (M43, M50, M51) still open and 9 rows gone | `make mutants` |
 | Proofs by induction: record FIFO conservation and order, word synchronizer, active bank snapshot and APB completion | pass, each planted fault caught | all pass; every planted fault caught, those of the register block only by the induction step | `make formal-ci` |
 | Proofs by induction: async FIFO, one-step editor pass-through | pass | both pass | `make formal` |
 | Clock-domain crossings, three shipped builds | none outside a synchronizer or a named bounded crossing | 0 unlisted; a planted raw-pointer compare is caught | `make cdc` |
@@ -161,7 +161,7 @@ Tests listed in `dv/tests/known_fail.txt` are expected to fail, and
 | Reconfiguration tests at the top level | Except for `top-reconfig_ffw_limit`, the `top-reconfig_*` tests keep `FFW_DMAX` at 7.6 ppm per epoch, far above the largest change they see (0.57 ppm), so their per-epoch FFW limit check can hardly fail. The exact match of every phase-locked FFW with the reference model is the binding check. `top-reconfig_ffw_limit` commits 0.179 ppm per epoch, and the FFW is held at that limit in 22 locked epochs, each equal to the reference model. `top-reconfig_tx_lat` changes the plant's TX PHY before the commit, and lock is lost while the time loop takes that up, so lock is watched only from the commit on. |
 | Switchover range | An offset difference beyond about 2.1 s between the two references saturates the pending step of a switchover. Firmware steps the TOD for such differences. |
 | Not run | `top-linerate_p8_n16_d64` (from +20 ppm at P = 8, N = 16) was stopped at 11 ms of its 90 ms, because an 8-port N = 16 run simulates about 6 us per second (`top-lock_p20_2step_p8_n16_d64` took 3 h 9 min), and `top-linerate_m20_p8_n16_d64` covers the same corner from -20 ppm. |
-| Size | The last synthesis gave 452,024 cells for the default build, far above the 40,000-cell guidance for one layout run. At one port the flow's synthesis gave 47,166 cells for `mto_exch`, 22,303 for `mto_servo` and 13,846 for `mto_ddmtd`, so `mto_exch` is itself above that guidance. |
+| Size | The last synthesis gave 452,024 cells for the default build, far above the 40,000-cell guidance for one layout run. At one port the flow's synthesis gave 29,142 cells for `mto_exch` (47,166 before its channels shared one difference pipeline, see `doc/implementation.rst`), 22,303 for `mto_servo` and 13,846 for `mto_ddmtd`. |
 | Layout | No unit has completed place and route. `mto_servo` was stopped in detailed route; its sign-off step and its DRC, antenna and electrical checks have only run on the globally routed database. The top-level glue, the wires between units and the top-level clock tree are covered only by the port budgets. |
 | `make synth` with the unit hierarchy | The target now keeps the units as hierarchy and prints a table per unit, and its SDC and timing script find pins through the unit boundaries. It has not completed a run since that change, so there is no per-unit cell and area table yet (`make synth-flops` gives flop bits per unit). |
 | Open mutants | M43 (an editor flag reset high), M50 (a servo slew register reset value) and M51 (the two saturation values of the servo's saturating adder swapped) survived their unit tests and have neither a new test nor a proof. Their result stays empty, so `make mutants` leaves them out until they have one (`MUTANT_ARGS=--pending` runs them). M51 shows that `tb_servo` never drives that adder into saturation. |
