@@ -1884,7 +1884,12 @@ M56    ``mto_regs_decode.v`` 252       control  Killed by the ``a_rx_pop_not_emp
 M57    ``mto_regs.v`` 351              control  Killed by the ``a_step_with_commit`` assertion
 =====  ==============================  =======  ====================================
 
-Of the 48 live rows, 39 are killed, 5 proved equivalent and 1 waived. M43,
+Of the 48 live rows, 38 are killed, 5 proved equivalent and 1 waived. M04
+survived ``tb_exch`` once the difference pipeline was shared, because its
+stages are now cleared by reset alone and every case restarts both channels
+in the first cycle after reset, which drops the false entry. Its result
+stays empty until a case starts from the reset values of every identity
+field. M43,
 M50 and M51 survived their unit tests and have neither a new test nor a
 proof, so their ``result`` stays empty and ``make mutants`` leaves them out
 until they have one. M51 swaps the two saturation values of the servo's
