@@ -115,6 +115,8 @@ class servo_model;
   bit                 did_hold_exit;
   bit                 did_switchover;
   bit                 did_restart;
+  bit                 sat_hi[string];
+  bit                 sat_lo[string];
   int                 port_used;
   bit                 lost_ref;
   bit                 lost_ph;
@@ -175,6 +177,15 @@ class servo_model;
     i_t  = 64'(trim);
   endfunction
 
+  // Saturate a named sum to 64 bits and note the side it left on
+  function wide_t sat64(wide_t x, string name);
+    wide_t y;
+    y = sat(x, 64);
+    if (x > y) sat_hi[name] = 1;
+    if (x < y) sat_lo[name] = 1;
+    return y;
+  endfunction
+
   // One epoch update
   function servo_out_t step(servo_in_t in, servo_cfg_t cfg);
     servo_out_t o;
@@ -202,6 +213,8 @@ class servo_model;
     did_hold_exit = 0;
     did_switchover = 0;
     did_restart = 0;
+    sat_hi.delete();
+    sat_lo.delete();
     pll_update = 0;
 
     // Run on the new port for a switchover and on the port of cycle E otherwise
@@ -263,7 +276,7 @@ class servo_model;
         state = ST_PLL;
         did_handover = 1;
       end else if (pi.fdet_new) begin
-        ffw_raw = sat(wide_t'(ffw) + gain(cfg.fll_gain, wide_t'($signed(pi.fdet))), 64);
+        ffw_raw = sat64(wide_t'(ffw) + gain(cfg.fll_gain, wide_t'($signed(pi.fdet))), "fll");
         ffw = limit_ffw(ffw_raw, cfg);
         did_fll = 1;
       end
@@ -288,14 +301,15 @@ class servo_model;
       e = wide_t'(e32);
 
       // Move the proportional difference of a FREQ_KP change into I_f
-      d_f = sat(gain(kp_p, wide_t'($signed(e_p))) - gain(cfg.freq_kp, wide_t'($signed(e_p))), 64);
+      d_f = sat64(gain(kp_p, wide_t'($signed(e_p))) - gain(cfg.freq_kp, wide_t'($signed(e_p))),
+                  "d_f");
       moved_i_f = (d_f != 0);
-      i_f = 64'(sat(wide_t'(i_f) + d_f, 64));
+      i_f = 64'(sat64(wide_t'(i_f) + d_f, "i_f"));
 
       p_f = gain(cfg.freq_kp, e);
       k_f = gain(cfg.freq_ki, e);
-      i_try = sat(wide_t'(i_f) + k_f, 64);
-      ffw_raw = sat(p_f + i_try, 64);
+      i_try = sat64(wide_t'(i_f) + k_f, "i_try");
+      ffw_raw = sat64(p_f + i_try, "ffw_raw");
       ffw_new = limit_ffw(ffw_raw, cfg);
       if (wide_t'(ffw_new) != ffw_raw &&
           ((k_f > 0 && ffw_raw > wide_t'(ffw_new)) || (k_f < 0 && ffw_raw < wide_t'(ffw_new))))
@@ -318,9 +332,9 @@ class servo_model;
       // Time loop
       if (cfg.time_en && in.ofs_new) begin
         o.slew_valid = 1;
-        o.slew_add = 64'(sat(-(gain(cfg.time_kp, wide_t'($signed(in.ofs))) <<< 32), 64));
+        o.slew_add = 64'(sat64(-(gain(cfg.time_kp, wide_t'($signed(in.ofs))) <<< 32), "slew"));
         k_t = gain(cfg.time_ki, wide_t'($signed(in.ofs)));
-        t_try = sat(wide_t'(i_t) - k_t, 64);
+        t_try = sat64(wide_t'(i_t) - k_t, "t_try");
         a_t = wide_t'((cfg.trim_max > 32'h7FFF_FFFF) ? 32'h7FFF_FFFF : cfg.trim_max) <<< 8;
         trim = 40'(clamp(t_try, a_t));
         hit_trim_max = (wide_t'(trim) != t_try);

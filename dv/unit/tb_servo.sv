@@ -1413,6 +1413,103 @@ module tb_servo;
     end_test($sformatf("REF_PORT change in %s", where));
   endtask
 
+  // Collect the saturated sums of the model, by name and side
+  bit sat_seen[string];
+
+  task automatic run_sat_epoch();
+    run_epochs(1);
+    foreach (model.sat_hi[name]) sat_seen[{name, " high"}] = 1;
+    foreach (model.sat_lo[name]) sat_seen[{name, " low"}] = 1;
+  endtask
+
+  task automatic pulse_fdet(logic [31:0] value);
+    fdet[32*int'(cfg_ref_port)+:32] = value;
+    fdet_valid[cfg_ref_port] = 1;
+    step();
+  endtask
+
+  task automatic pulse_ofs(logic [63:0] value);
+    ofs = value;
+    ofs_valid = 1;
+    step();
+  endtask
+
+  // Push every 64-bit sum of the loops past one end of its range
+  task automatic t_saturation(int sign);
+    localparam logic [31:0] ERR = 32'h4000_0000;
+    localparam logic [63:0] OFS_BIG = 64'h100_0000_0000;
+    localparam logic [63:0] OFS_SMALL = 64'd100;
+    logic [`MTO_GAIN_W-1:0] big;
+    logic signed [39:0] edge_value;
+    string side;
+    int rp;
+    side = (sign > 0) ? "high" : "low";
+    $display("tb_servo: test saturated sums, %s side", side);
+    base_config();
+    port_defaults();
+    do_reset();
+    rp = int'(cfg_ref_port);
+
+    // Set A_f and A_t to 256, so that every saturated sum ends on a clamp
+    big = mk_gain(65535, -32);
+    edge_value = (sign > 0) ? 40'sd256 : -40'sd256;
+    cfg_servo_en = 1;
+    cfg_fll_gain = big;
+    cfg_ffw_max = 1;
+    cfg_trim_max = 1;
+    run_epochs(1);
+    check(sts_servo_state == ST_FLL, $sformatf("%s: FLL after the enable", side));
+
+    // Run two frequency-locked updates, the second from the clamp
+    repeat (2) begin
+      pulse_fdet((sign > 0) ? ERR : -ERR);
+      run_sat_epoch();
+    end
+    check($signed(sts_ffw) == edge_value, $sformatf(
+          "%s: FFW %0d at the clamp after FLL", side, $signed(sts_ffw)));
+
+    // Hand over with I_f at the clamp
+    pulse_fdet(0);
+    run_sat_epoch();
+    check(sts_servo_state == ST_PLL, $sformatf("%s: handover to PLL", side));
+
+    // Move I_t off zero with a small offset
+    cfg_time_en = 1;
+    cfg_time_kp = mk_gain(1, 0);
+    cfg_time_ki = mk_gain(1, 0);
+    ph[32*rp+:32] = model.sp;
+    pulse_ofs((sign > 0) ? -OFS_SMALL : OFS_SMALL);
+    run_sat_epoch();
+    check($signed(sts_trim) == sign * 100, $sformatf(
+          "%s: trim %0d after the small offset", side, $signed(sts_trim)));
+
+    // Apply a large phase error and offset with the largest gains
+    cfg_freq_kp = big;
+    cfg_freq_ki = big;
+    cfg_time_ki = big;
+    ph[32*rp+:32] = model.sp - ((sign > 0) ? ERR : -ERR);
+    pulse_ofs((sign > 0) ? -OFS_BIG : OFS_BIG);
+    run_sat_epoch();
+    check($signed(sts_ffw) == edge_value && $signed(sts_trim) == edge_value, $sformatf(
+          "%s: FFW %0d and trim %0d at the clamps", side, $signed(sts_ffw), $signed(sts_trim)));
+
+    // Drop both gains, so the proportional term moves into I_f
+    cfg_freq_kp = mk_gain(0, 0);
+    cfg_freq_ki = mk_gain(0, 0);
+    run_sat_epoch();
+    check(model.moved_i_f && $signed(sts_ffw) == edge_value, $sformatf(
+          "%s: FFW %0d at the clamp after the transfer", side, $signed(sts_ffw)));
+    end_test($sformatf("saturation %s", side));
+  endtask
+
+  task automatic check_saturation();
+    string names[] = '{"fll", "i_f", "i_try", "ffw_raw", "t_try", "slew"};
+    foreach (names[i]) begin
+      check(sat_seen.exists({names[i], " high"}) && sat_seen.exists({names[i], " low"}),
+            $sformatf("%s saturated high and low", names[i]));
+    end
+  endtask
+
   // Random inputs and configurations
   function automatic logic [`MTO_GAIN_W-1:0] random_gain();
     int s;
@@ -1568,6 +1665,9 @@ module tb_servo;
              switchovers, restarts);
     $display("tb_servo: random runs committed %0d times in PLL", pll_commits);
     check(switchovers > 0 && restarts > 0, "random runs switch over and restart");
+    t_saturation(1);
+    t_saturation(-1);
+    check_saturation();
     check(epoch_errors == 0, $sformatf("epoch pulse off schedule %0d times", epoch_errors));
   endtask
 

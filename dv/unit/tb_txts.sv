@@ -486,6 +486,14 @@ module tb_txts;
     gen_term_q.push_back(fr.err_at < 0);
   endfunction
 
+  // Start of a frame that a reset will cut, kept out of the scoreboards
+  function automatic void add_cut_start(input frame_t fr);
+    lanes.push_back({1'b1, `MTO_XGMII_START});
+    repeat (6) lanes.push_back({1'b0, `MTO_XGMII_PRE});
+    lanes.push_back({1'b0, `MTO_XGMII_SFD});
+    foreach (fr.oct[i]) lanes.push_back({1'b0, fr.oct[i]});
+  endfunction
+
   // Frame for the malformed streams. The start goes on the next four-lane
   // boundary when packed is set, right behind the previous frame, and the
   // frame ends with a terminate only when term is set. Without one, the
@@ -1486,6 +1494,41 @@ module tb_txts;
           cyc, three_open, no_slot, no_slot_event);
       check(three_open > 0 && no_slot > 0, "no frame started while both slots were held");
       check(no_slot_event > 0, "no event frame went without a slot");
+    end
+
+    // Reset inside an edited Sync and send another in the first cycle after
+    $display("[%0d] resets inside an edited Sync", cyc);
+    begin
+      int edited_before;
+      edited_before = edited;
+      en_next = 1'b1;
+      norec_next = 1'b0;
+      pop_eager = 1'b1;
+      // Reset 9 to 11 cycles after the cut frame starts. Its body then fills
+      // the edit stage while its start is still inside the delay line.
+      for (int hold = 1; hold <= 3; hold += 2) begin
+        for (int depth = 9; depth <= 11; depth++) begin
+          ptp_cfg_t c;
+          c = one_step_cfg(ENC_ETH, 0);
+          c.extra = 100;
+          add_cut_start(build_ptp(c, "cut by reset"));
+          repeat (depth) step();
+          rst_drive = 1'b1;
+          repeat (hold) step();
+          rst_drive = 1'b0;
+
+          // Drop the cut frame from the stimulus and the framing model
+          lanes.delete();
+          start_in.delete();
+          slot_q.delete();
+          add_frame(build_ptp(one_step_cfg(ENC_ETH, 0), "after reset"), 1'b0);
+          run_until_idle();
+        end
+      end
+      drain_host();
+      check_counters("resets inside an edit");
+      check(edited - edited_before == 6, $sformatf(
+            "%0d of 6 Syncs edited after a reset", edited - edited_before));
     end
 
     check(exp_rec.size() == 0, $sformatf("%0d records missing", exp_rec.size()));
