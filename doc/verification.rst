@@ -1825,12 +1825,43 @@ which the CRC reads only together with the first-word flag. It is proved
 equivalent with SAT on the flattened editor, and the same configuration
 rejects a variant in which the first-word flag also resets high.
 
-M43 changes only the reset value of the open flag at stage EDIT. In the first
-cycle after reset that stage holds the Idle word of the reset and no commit
-is pending, so the flag closes at once without a CRC word or an edit. It has
-no proof yet, because the lane and FCS fields formed in that cycle reach
-registers that the CRC and FCS stages read only later, and all of these
-would have to stay unmatched.
+M43 changes only the reset value of the open flag at stage EDIT. In the
+first cycle after reset that stage holds the Idle word of the reset and no
+commit is pending, so the flag closes at once without a CRC word or an edit.
+``tb_txts`` now resets the path 9, 10 and 11 cycles after the start of a
+long one-step Sync, for one cycle and for three, so that the body of the cut
+frame fills stage EDIT while its start is still in the delay line. Another
+one-step Sync follows in the first cycle after each reset, and all six must
+be edited with the FCS and the records as the specification gives them. M43
+survives these cases too (``python3 scripts/mutants.py run M43``). On commit
+f7d1a82 ``make unit-txts`` ends with ``tb_txts: 165401 passed, 0 failed``
+after 129,749 cycles, 502 more than before, and it now writes 2,553 edited
+frames for ``make pcap-check``, which was not run again. It has no proof,
+because the proof must know the Idle word that the reset leaves at stage
+EDIT. A trial with the top 72 bits of the delay line and the flag unmatched,
+with their reset values as init values, showed that SAT cannot prove the CRC
+flags, the FCS lane line and the edit and fix selects of that cycle. Those
+would have to join the unmatched set and go to PDR, which was not completed.
+
+M50 and M51 are killed by the saturation cases of ``tb_servo``, which run
+once with every 64-bit sum of the loops driven above its range and once
+below it. Each case sets ``FFW_MAX`` and ``TRIM_MAX`` to 1, so the FFW and
+the trim clamp at 256 LSB and a sum that saturates to the wrong end lands on
+the opposite clamp. It takes two frequency-locked updates with an ``fdet``
+of 2^30, a handover, and then a phase error of 2^30 and an offset of -2^40
+with the largest gain (mantissa 65535, shift -32). The low case reverses
+every sign. Last it drops ``FREQ_KP`` to zero, so that the proportional term
+moves into I_f. The reference model notes the side on which each sum left
+its range, and the test fails unless the FLL sum, the transfer into I_f,
+i_try, ffw_raw, t_try and ``slew_add`` saturated at both ends. Note that M50
+is not a reset value. It changes the lower end of ``slew_add`` to
+0x8000000000000001, which the low case reaches with gain(``TIME_KP``, o) =
+2^40. The two cases add 14 epochs to the 3,584 of the bench. On commit
+f7d1a82 ``make unit-servo`` ends with ``tb_servo: 223 passed, 0 failed`` in
+9.1 s of CPU time, against 7.5 s before, both measured beside other jobs on
+a shared machine, and ``python3 scripts/mutants.py run M50 M51`` kills M50
+through the ``slew_add`` compare of the low case and M51 through the FFW
+check after the frequency-locked updates of the high case.
 
 =====  ==============================  =======================================
 Row    Line                            Disposition
@@ -1854,7 +1885,7 @@ M37    ``mto_ddmtd_tracker.v`` 177     Killed by the ``tb_ddmtd`` helper
                                        reset case of the short subset
 =====  ==============================  =======================================
 
-=====  ==============================  =======  =============================
+=====  ==============================  =======  ====================================
 Row    Line                            Class    Result
 =====  ==============================  =======  ====================================
 M38    ``mto_txts.v`` 82               control  Killed by the ``a_slot_count``
@@ -1864,15 +1895,15 @@ M39    ``mto_rxts.v`` 643              control  Killed by the ``RX_MALFORMED`` c
 M40    ``mto_txts_edit.v`` 308         data     Survived, proved equivalent with SAT
 M41    ``mto_txts.v`` 232              control  Killed by a check of ``tb_txts``
 M42    ``mto_txts_edit.v`` 211         data     Killed by a check of ``tb_txts``
-M43    ``mto_txts_edit.v`` 223         data     Survived ``tb_txts``, no test or proof yet
+M43    ``mto_txts_edit.v`` 223         data     Survived ``tb_txts`` and its resets inside an edit, no proof
 M44    ``mto_txts_edit.v`` 218         data     Killed by a check of ``tb_txts``
 M45    ``mto_txts.v`` 97               data     Killed by the ``a_slot_count`` assertion
 M46    ``mto_rxts.v`` 515              data     Killed by a check of ``tb_rxts``
 M47    ``mto_rxts.v`` 561              control  Killed by a check of ``tb_rxts``
 M48    ``mto_txts.v`` 84               control  Killed by the ``a_slot_count`` assertion
 M49    ``mto_rxts.v`` 377              data     Killed by a check of ``tb_rxts``
-M50    ``mto_servo.v`` 512             data     Survived ``tb_servo``, no test or proof yet
-M51    ``mto_servo_add.v`` 36          data     Survived ``tb_servo``, no test or proof yet
+M50    ``mto_servo.v`` 512             data     Killed by the ``slew_add`` compare of the low saturation case
+M51    ``mto_servo_add.v`` 36          data     Killed by the FFW check of the high saturation case
 M52    ``mto_regs_decode.v`` 295       control  Killed by a PSLVERR check of ``tb_regs``
 M53    ``mto_exch_diff.v`` 115         data     Killed by the reference channel of ``tb_exch``
 M54    ``mto_ptp_parser.v`` 311        control  Killed by the ``m_one_step`` check of ``tb_parser``
@@ -1881,13 +1912,11 @@ M56    ``mto_regs_decode.v`` 252       control  Killed by the ``a_rx_pop_not_emp
 M57    ``mto_regs.v`` 351              control  Killed by the ``a_step_with_commit`` assertion
 =====  ==============================  =======  ====================================
 
-Of the 50 live rows, 41 are killed, 5 proved equivalent and 1 waived. M43,
-M50 and M51 survived their unit tests and have neither a new test nor a
-proof, so their ``result`` stays empty and ``make mutants`` leaves them out
-until they have one. M51 swaps the two saturation values of the servo's
-saturating adder, so ``tb_servo`` never drives that adder into saturation.
-M27 was run again on the present servo and still survives.
-=======
+Of the 50 live rows, 43 are killed, 5 proved equivalent and 1 waived. M43
+survives and has no proof, so its ``result`` stays empty and ``make
+mutants`` leaves it out until it has one. M27 was run again on the present
+servo and still survives.
+
 Continuous integration
 ----------------------
 
@@ -2130,7 +2159,9 @@ tb_servo    ``mto_servo`` with four ports and N = 10. A phase plant
             change every input at
             any cycle, including the epoch cycle and the cycles next to it,
             and commit random banks with gain shifts from -32 to 63 and
-            ``EXCH_TIMEOUT`` from 0 to 6.
+            ``EXCH_TIMEOUT`` from 0 to 6. Two saturation cases after
+            them drive every 64-bit sum of the loops past each end of its
+            range (see `Survivors`_).
 tb_exchm    ``mto_exch`` with four ports and the reference on port 1.
             Directed tests check hand-computed offsets and delays, two-step
             Syncs across a second boundary, offsets beyond two seconds in

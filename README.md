@@ -75,7 +75,7 @@ checkers are SystemVerilog.
 | `make top-<test>` | one closed-loop test from `dv/tests/ci_tests.txt` or `dv/tests/long_tests.txt` |
 | `make regs` | regenerates the register files from `doc/registers.csv` |
 | `make pcap-check` | writes the one-step frames of `unit-txts` to a pcap file and compares tshark's decode with the model |
-| `make mutants` | runs every mutant of `dv/mutants/mutants.csv` that has a result (47 live rows) on copies under `build/mutants`; `MUTANT_ARGS=--pending` adds the rows not yet run |
+| `make mutants` | runs every mutant of `dv/mutants/mutants.csv` that has a result (49 live rows) on copies under `build/mutants`; `MUTANT_ARGS=--pending` adds the rows not yet run |
 | `make long` | parameter-range and resolution runs of `dv/tests/long_tests.txt` and the full runs of the units in `dv/tests/unit_subsets.txt`, outside CI |
 | `make coverage` | line, branch, toggle and covergroup coverage of the unit benches and CI tests, with a summary per unit, outside CI |
 | `make synth` | ORFS synthesis for ASAP7 with the units kept as hierarchy, and OpenSTA timing at both corners, outside CI |
@@ -132,7 +132,7 @@ commit dfea1a1, before those changes.
 | Delay_Req table, offset age and candidate channel against the reference model | bit-exact | 13,455 directed checks; 335 checks on 24 random streams of 100,000 cycles | `unit-exch`, `unit-exchm` |
 | Cells, default build (4 ports, N = 14, depth 16) (S) | | 452,024 cells, 66,459 um2 | `make synth` |
 | Worst setup slack at the slow corner: clk / hclk / rx_clk (S) | >= 0 | +634.3 ps / +63.6 ps / +51.6 ps | `make synth` |
-| Mutants: killed / proved equivalent / waived, of the 50 live rows | at most 2 waived | 41 / 5 / 1, with 3 survivors of the fourth draw (M43, M50, M51) still open and 7 rows gone | `make mutants` |
+| Mutants: killed / proved equivalent / waived, of the 50 live rows | at most 2 waived | 43 / 5 / 1, with M43 still open and 7 rows gone. M50 and M51 were killed on commit f7d1a82 by `scripts/mutants.py run M50 M51` | `make mutants` |
 | Proofs by induction: record FIFO conservation and order, word synchronizer, active bank snapshot and APB completion | pass, each planted fault caught | all pass; every planted fault caught, those of the register block only by the induction step | `make formal-ci` |
 | Proofs by induction: async FIFO, one-step editor pass-through | pass | both pass | `make formal` |
 | Clock-domain crossings, three shipped builds | none outside a synchronizer or a named bounded crossing | 0 unlisted; a planted raw-pointer compare is caught | `make cdc` |
@@ -164,7 +164,8 @@ Tests listed in `dv/tests/known_fail.txt` are expected to fail, and
 | Size | The last synthesis gave 452,024 cells for the default build, far above the 40,000-cell guidance for one layout run. At one port the flow's synthesis gave 47,166 cells for `mto_exch`, 22,303 for `mto_servo` and 13,846 for `mto_ddmtd`, so `mto_exch` is itself above that guidance. |
 | Layout | No unit has completed place and route. `mto_servo` was stopped in detailed route; its sign-off step and its DRC, antenna and electrical checks have only run on the globally routed database. The top-level glue, the wires between units and the top-level clock tree are covered only by the port budgets. |
 | `make synth` with the unit hierarchy | The target now keeps the units as hierarchy and prints a table per unit, and its SDC and timing script find pins through the unit boundaries. It has not completed a run since that change, so there is no per-unit cell and area table yet (`make synth-flops` gives flop bits per unit). |
-| Open mutants | M43 (an editor flag reset high), M50 (a servo slew register reset value) and M51 (the two saturation values of the servo's saturating adder swapped) survived their unit tests and have neither a new test nor a proof. Their result stays empty, so `make mutants` leaves them out until they have one (`MUTANT_ARGS=--pending` runs them). M51 shows that `tb_servo` never drives that adder into saturation. |
+| Open mutant | M43 (the open flag of the one-step editor reset high) survives `tb_txts`, including its resets inside an edited Sync, and has no proof. The flag closes in the first cycle after reset, because the edit stage then holds the Idle word of the reset. An eqy proof must know that word, and a trial with it unmatched left the CRC flags, the FCS lane line and the edit and fix selects to PDR, which was not completed. Its result stays empty, so `make mutants` leaves it out (`MUTANT_ARGS=--pending` runs it). |
+| Reference status at a disabling switchover | A commit that clears `servo_en` and hands over to a new `REF_PORT` while the servo is in PLL is no switchover by the specification, so its update must judge the old port. In the one case seen, the old port had `in_range` low and the new port was usable, and the RTL reported `sts_ref_ok` 1 for that epoch against 0 from the model. `tb_servo` found it when the saturation cases ran before the random runs and shifted the stream of random seed 1. The cases now run after them, so `unit-servo` passes, and no directed case holds this yet. |
 | TOD proofs | The proof of the TOD advance (`tod`) times out at its 1,800 s limit at depth 10, its planted fault passed the base case, and the proof of the TOD delay line (`tod_delay`) has not finished. The advance is checked in simulation by the bound assertion `a_advance`. The one-step editor proof takes the edited lanes from the editor itself, and "only data octets are edited" is not proved. |
 | Crossing check | `make cdc` works on word-level cells, so a crossing into one bit of an arithmetic cell is listed for every bit it drives. Data input ports are not tied to a clock, because Yosys does not read the SDC, so only reset inputs count as sources. Whether the bounded delays hold is left to timing. |
 | Coverage | `make coverage` has not run end to end. The benches of the DDMTD, register, servo, TOD and TX units and every closed-loop test have no coverage data yet, so the servo, register and merge covergroups have not been sampled. No test sends a MALFORMED frame on RX. |
