@@ -150,6 +150,8 @@ module mto_txts_edit_chk (
     input logic [63:0] s_data,
     input logic [ 7:0] s_ctrl,
     input logic        s_sof,
+    input logic        s_sof_lane4,
+    input logic        cfg_one_step_en,
     input logic [63:0] m_data,
     input logic [ 7:0] m_ctrl,
     input logic        s_one_step,
@@ -158,6 +160,16 @@ module mto_txts_edit_chk (
     input logic        commit_now,
     input logic        front_cand_reg,
     input logic        front_open_reg,
+    input logic        front_lane4_reg,
+    input logic        front_en_reg,
+    input logic        front_frame_reg,
+    input logic [ 8:0] front_idx_reg,
+    input logic [ 8:0] need_idx_reg,
+    input logic [ 7:0] need_lanes_reg,
+    input logic        commit_valid_reg,
+    input logic        commit_frame_reg,
+    input logic        edit_frame_reg,
+    input logic        edit_open_reg,
     input logic        sof_edit,
     input logic        edit_active,
     input logic        edit_hit,
@@ -221,6 +233,293 @@ module mto_txts_edit_chk (
   a_data_latency :
   assert property (@(posedge clk) disable iff (rst)
       (settle_cnt == LAT) |-> ((changed & ~allowed) == 8'd0));
+
+
+  // Frame of each word on the delay line, from the parser's strobes alone.
+  // Entry 1 is the word at stage 0, entry LAT the word at the output.
+  localparam int EDIT_AT = 9;
+  localparam int STROBE_AT = 4;
+  localparam logic [11:0] POS_STOP = 12'd1024;
+
+  function automatic logic [7:0] field_lanes(input logic [11:0] pos, input logic [10:0] off);
+    logic signed [12:0] octet;
+    for (int k = 0; k < 8; k++) begin
+      octet = $signed({pos[11], pos}) + 13'(k) - $signed({2'b00, off});
+      field_lanes[k] = (octet >= 8 && octet <= 15) || (octet >= 34 && octet <= 43) ||
+          (off > 11'd22 && (octet == -2 || octet == -1));
+    end
+  endfunction
+
+  function automatic logic legal_offset(input logic [10:0] off);
+    return off == 11'd14 || off == 11'd18 || off == 11'd22 ||
+        (off >= 11'd42 && off <= 11'd90 && off[1:0] == 2'd2);
+  endfunction
+
+  function automatic logic [11:0] pos_step(input logic [11:0] pos);
+    return (pos[11] || !pos[10]) ? pos + 12'd8 : pos;
+  endfunction
+
+  logic        line_in        [1:LAT];
+  logic [11:0] line_pos       [1:LAT];
+  logic [ 3:0] line_tag       [1:LAT];
+  logic        line_en        [1:LAT];
+  logic        line_strobed   [1:LAT];
+  logic [10:0] line_off       [1:LAT];
+  logic [ 7:0] line_lanes     [1:LAT];
+  logic        line_end       [1:LAT];
+  logic [11:0] line_end_pos   [1:LAT];
+  logic        strobed_next   [1:LAT];
+  logic [10:0] off_next       [1:LAT];
+  logic [ 7:0] fields         [1:LAT];
+
+  logic        cur_open;
+  logic [11:0] cur_pos;
+  logic [ 3:0] cur_tag;
+  logic        cur_lane4;
+  logic        cur_en;
+  logic        cur_strobed;
+  logic [10:0] cur_off;
+
+  logic [ 7:0] front_mask;
+  logic [ 7:0] front_ctrl;
+  logic [ 3:0] front_end_lane;
+
+  // Describe the word at stage 0
+  always_comb begin
+    front_mask = (s_sof && s_sof_lane4) ? 8'hF0 : 8'hFF;
+    front_ctrl = in_hist[0][71:64] & front_mask;
+    front_end_lane = 4'd8;
+    for (int k = 7; k >= 0; k--) if (front_ctrl[k]) front_end_lane = 4'(k);
+
+    line_in[1] = s_sof || cur_open;
+    line_pos[1] = s_sof ? (s_sof_lane4 ? -12'sd4 : 12'd0) : cur_pos;
+    line_tag[1] = cur_tag + 4'(s_sof);
+    line_en[1] = s_sof ? cfg_one_step_en : cur_en;
+    line_strobed[1] = s_sof ? 1'b0 : cur_strobed;
+    line_off[1] = cur_off;
+    line_end[1] = line_in[1] && front_ctrl != 8'd0;
+    line_end_pos[1] = line_pos[1] + 12'(front_end_lane);
+    line_lanes[1] = line_in[1] ? front_mask & ~(8'hFF << front_end_lane) : 8'd0;
+  end
+
+  // Give a strobe to every word of the frame four words behind stage 0
+  always_comb begin
+    for (int k = 1; k <= LAT; k++) begin
+      strobed_next[k] = line_strobed[k];
+      off_next[k] = line_off[k];
+      if (s_one_step && line_tag[k] == line_tag[STROBE_AT]) begin
+        strobed_next[k] = 1'b1;
+        off_next[k] = s_one_step_off;
+      end
+      fields[k] = (line_in[k] && line_strobed[k] && line_en[k]) ?
+          field_lanes(line_pos[k], line_off[k]) & line_lanes[k] : 8'd0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      cur_open    <= 1'b0;
+      cur_pos     <= POS_STOP;
+      cur_tag     <= '0;
+      cur_lane4   <= 1'b0;
+      cur_en      <= 1'b0;
+      cur_strobed <= 1'b0;
+      cur_off     <= '0;
+      for (int k = 2; k <= LAT; k++) begin
+        line_in[k]      <= 1'b0;
+        line_pos[k]     <= POS_STOP;
+        line_tag[k]     <= '0;
+        line_en[k]      <= 1'b0;
+        line_strobed[k] <= 1'b0;
+        line_off[k]     <= '0;
+        line_lanes[k]   <= '0;
+        line_end[k]     <= 1'b0;
+        line_end_pos[k] <= '0;
+      end
+    end else begin
+      cur_open    <= line_in[1] && !line_end[1];
+      cur_pos     <= pos_step(line_pos[1]);
+      cur_tag     <= line_tag[1];
+      cur_lane4   <= s_sof ? s_sof_lane4 : cur_lane4;
+      cur_en      <= line_en[1];
+      cur_strobed <= strobed_next[1];
+      cur_off     <= off_next[1];
+      for (int k = 2; k <= LAT; k++) begin
+        line_in[k]      <= line_in[k-1];
+        line_pos[k]     <= line_pos[k-1];
+        line_tag[k]     <= line_tag[k-1];
+        line_en[k]      <= line_en[k-1];
+        line_strobed[k] <= strobed_next[k-1];
+        line_off[k]     <= off_next[k-1];
+        line_lanes[k]   <= line_lanes[k-1];
+        line_end[k]     <= line_end[k-1];
+        line_end_pos[k] <= line_end_pos[k-1];
+      end
+    end
+  end
+
+  // The parser starts a frame one word after a start character on lane 0 or
+  // 4, and strobes once per frame, four words after header octet 15
+  logic [71:0] start_word;
+  logic start0;
+  logic start4;
+  logic signed [12:0] strobe_first;
+  logic signed [12:0] strobe_octet;
+  assign start_word = in_hist[1];
+  assign start0 = start_word[64] && start_word[7:0] == `MTO_XGMII_START &&
+      start_word[71:65] == 7'd0;
+  assign start4 = start_word[68] && start_word[39:32] == `MTO_XGMII_START &&
+      start_word[71:69] == 3'd0 && in_hist[0][67:64] == 4'd0;
+  assign strobe_first = $signed({line_pos[STROBE_AT][11], line_pos[STROBE_AT]});
+  assign strobe_octet = $signed({2'b00, s_one_step_off}) + 13'sd15;
+
+  a_sof_start :
+  assert property (@(posedge clk) disable iff (rst)
+      (s_sof && settle_cnt >= 2) |-> (s_sof_lane4 ? start4 : start0));
+
+  a_strobe_frame :
+  assert property (@(posedge clk) disable iff (rst) s_one_step |->
+      line_in[STROBE_AT] && !line_end[STROBE_AT] && !line_strobed[STROBE_AT] &&
+      legal_offset(
+      s_one_step_off
+  ) && strobe_octet >= strobe_first && strobe_octet <= strobe_first + 13'sd7);
+
+  // Find the four octets in front of a terminate character
+  logic [ 15:0] window_ctrl;
+  logic [127:0] window_data;
+  logic [  7:0] fcs_window;
+  assign window_ctrl = {in_hist[LAT-2][71:64], in_word[71:64]};
+  assign window_data = {in_hist[LAT-2][63:0], in_word[63:0]};
+
+  always_comb begin
+    for (int k = 0; k < 8; k++) begin
+      fcs_window[k] = 1'b0;
+      for (int j = 1; j <= 4; j++) begin
+        if (window_ctrl[k+j] && window_data[8*(k+j)+:8] == `MTO_XGMII_TERM && !window_ctrl[k] &&
+            ((window_ctrl >> (k + 1)) & ((16'd1 << (j - 1)) - 16'd1)) == 16'd0)
+          fcs_window[k] = 1'b1;
+      end
+    end
+  end
+
+  // Only the fields of a strobed frame and the FCS change on the way out
+  a_data_fields :
+  assert property (@(posedge clk) disable iff (rst)
+      (settle_cnt == LAT) |-> ((changed & ~fields[LAT] & ~fcs_window) == 8'd0))
+  else
+    $error(
+        "octets %b changed outside the fields and the FCS", changed & ~fields[LAT] & ~fcs_window
+    );
+
+  a_edit_fields :
+  assert property (@(posedge clk) disable iff (rst) (edit_lanes & ~fields[EDIT_AT]) == 8'd0)
+  else $error("edit lanes %b outside the fields %b", edit_lanes, fields[EDIT_AT]);
+
+  // Follow the frame of the edit values and of the commit
+  logic        job_valid;
+  logic [ 3:0] job_tag;
+  logic [10:0] job_off;
+  logic [ 3:0] commit_tag;
+  logic [10:0] commit_off;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      job_valid <= 1'b0;
+    end else if (take) begin
+      job_valid <= 1'b1;
+      job_tag   <= cur_tag;
+      job_off   <= s_one_step_off;
+    end
+    if (commit_now) begin
+      commit_tag <= job_tag;
+      commit_off <= job_off;
+    end
+  end
+
+  logic [11:0] last_hdr;
+  logic [11:0] last_octet;
+  logic [11:0] front_word;
+  logic [ 3:0] commit_lag;
+  logic [ 3:0] commit_age;
+  logic [ 3:0] job_age;
+  logic [11:0] commit_hdr;
+  logic [11:0] commit_last;
+  logic [ 3:0] edit_age;
+  assign last_hdr = {1'b0, cur_off} + 12'd47;
+  assign last_octet = ((last_hdr > 12'd63) ? last_hdr : 12'd63) + (cur_lane4 ? 12'd4 : 12'd0);
+  assign front_word = cur_pos + (cur_lane4 ? 12'd4 : 12'd0);
+  assign commit_lag = commit_tag - line_tag[EDIT_AT+1];
+  assign commit_age = cur_tag - commit_tag;
+  assign job_age = cur_tag - job_tag;
+  assign commit_hdr = {1'b0, commit_off} + 12'd47;
+  assign commit_last = (commit_hdr > 12'd63) ? commit_hdr : 12'd63;
+  assign edit_age = cur_tag - line_tag[EDIT_AT+1];
+
+  // Editor state against the frames on the line
+  a_front_state :
+  assert property (@(posedge clk) disable iff (rst)
+      front_open_reg == cur_open && front_lane4_reg == cur_lane4 && front_en_reg == cur_en &&
+      front_frame_reg == cur_tag[0] && (!cur_strobed || legal_offset(
+      cur_off
+  )));
+
+  a_front_idx :
+  assert property (@(posedge clk) disable iff (rst) cur_pos <= 12'd1031 &&
+      ((cur_pos[10] && !cur_pos[11]) ? front_idx_reg >= 9'd128 :
+                                       {front_idx_reg, 3'b000} == front_word));
+
+  a_edit_state :
+  assert property (@(posedge clk) disable iff (rst)
+      edit_frame_reg == line_tag[EDIT_AT+1][0] &&
+      edit_open_reg == (line_in[EDIT_AT+1] && !line_end[EDIT_AT+1]) &&
+      edit_pos == line_pos[EDIT_AT]);
+
+  a_cand :
+  assert property (@(posedge clk) disable iff (rst) front_cand_reg |->
+      job_valid && job_tag == cur_tag && cur_strobed && cur_en && cur_off == job_off &&
+      !(commit_valid_reg && commit_tag == cur_tag) &&
+      need_idx_reg == last_octet[11:3] && need_lanes_reg == ~(8'hFE << last_octet[2:0]));
+
+  a_job :
+  assert property (@(posedge clk) disable iff (rst) job_valid |-> legal_offset(
+      job_off
+  ) && job_base_reg == {1'b0, job_off} - 12'd2 && job_ipv4_reg == (job_off > 11'd22));
+
+  a_commit :
+  assert property (@(posedge clk) disable iff (rst) commit_valid_reg |->
+      job_valid && commit_frame_reg == commit_tag[0] && commit_lag <= 4'd1 &&
+      commit_age <= edit_age && (commit_tag != cur_tag || cur_pos > commit_last) &&
+      (job_tag == commit_tag ? job_off == commit_off : job_age < commit_age));
+
+  for (genvar k = 1; k <= LAT; k++) begin : g_line
+    a_line_offset :
+    assert property (@(posedge clk) disable iff (rst) line_strobed[k] |-> legal_offset(
+        line_off[k]
+    ));
+
+    a_job_frame :
+    assert property (@(posedge clk) disable iff (rst) (front_cand_reg && line_tag[k] == job_tag) |->
+        line_strobed[k] && line_en[k] && line_off[k] == job_off);
+
+    a_commit_frame :
+    assert property (@(posedge clk) disable iff (rst)
+        (commit_valid_reg && line_tag[k] == commit_tag) |->
+        line_strobed[k] && line_en[k] && line_off[k] == commit_off);
+
+    a_commit_long :
+    assert property (@(posedge clk) disable iff (rst)
+        (commit_valid_reg && line_tag[k] == commit_tag && line_in[k] && line_end[k]) |->
+        line_end_pos[k] >= 12'd64 && line_end_pos[k] >= {1'b0, commit_off} + 12'd48);
+
+    if (k >= 2 && k <= EDIT_AT) begin : g_stale
+      a_stale :
+      assert property (@(posedge clk) disable iff (rst)
+          (commit_valid_reg && job_tag != commit_tag && line_tag[k] == commit_tag && line_in[k]) |->
+          field_lanes(
+          line_pos[k], job_off
+      ) == 8'd0);
+    end
+  end
 
   a_idle_in_reset :
   assert property (@(posedge clk) rst |=> ({m_ctrl, m_data} == IDLE_WORD));
@@ -323,30 +622,42 @@ bind mto_txts mto_txts_chk u_txts_chk (
 );
 
 bind mto_txts_edit mto_txts_edit_chk u_txts_edit_chk (
-    .clk           (clk),
-    .rst           (rst),
-    .s_data        (s_data),
-    .s_ctrl        (s_ctrl),
-    .s_sof         (s_sof),
-    .m_data        (m_data),
-    .m_ctrl        (m_ctrl),
-    .s_one_step    (s_one_step),
-    .s_one_step_off(s_one_step_off),
-    .take          (take),
-    .commit_now    (commit_now),
-    .front_cand_reg(front_cand_reg),
-    .front_open_reg(front_open_reg),
-    .sof_edit      (sof_edit),
-    .edit_active   (edit_active),
-    .edit_hit      (edit_hit),
-    .edit_pos      (edit_pos),
-    .job_base_reg  (job_base_reg),
-    .job_ipv4_reg  (job_ipv4_reg),
-    .patch_pos     (patch_pos),
-    .edit_lanes    (edit_lanes),
-    .fcs_bits      (fcs_bits),
-    .fix_fcs       (fix_fcs),
-    .new_crc_valid (new_crc_valid),
-    .crc_last      (crc_last),
-    .orig_crc_valid(orig_crc_valid)
+    .clk             (clk),
+    .rst             (rst),
+    .s_data          (s_data),
+    .s_ctrl          (s_ctrl),
+    .s_sof           (s_sof),
+    .s_sof_lane4     (s_sof_lane4),
+    .cfg_one_step_en (cfg_one_step_en),
+    .m_data          (m_data),
+    .m_ctrl          (m_ctrl),
+    .s_one_step      (s_one_step),
+    .s_one_step_off  (s_one_step_off),
+    .take            (take),
+    .commit_now      (commit_now),
+    .front_cand_reg  (front_cand_reg),
+    .front_open_reg  (front_open_reg),
+    .front_lane4_reg (front_lane4_reg),
+    .front_en_reg    (front_en_reg),
+    .front_frame_reg (front_frame_reg),
+    .front_idx_reg   (front_idx_reg),
+    .need_idx_reg    (need_idx_reg),
+    .need_lanes_reg  (need_lanes_reg),
+    .commit_valid_reg(commit_valid_reg),
+    .commit_frame_reg(commit_frame_reg),
+    .edit_frame_reg  (edit_frame_reg),
+    .edit_open_reg   (edit_open_reg),
+    .sof_edit        (sof_edit),
+    .edit_active     (edit_active),
+    .edit_hit        (edit_hit),
+    .edit_pos        (edit_pos),
+    .job_base_reg    (job_base_reg),
+    .job_ipv4_reg    (job_ipv4_reg),
+    .patch_pos       (patch_pos),
+    .edit_lanes      (edit_lanes),
+    .fcs_bits        (fcs_bits),
+    .fix_fcs         (fix_fcs),
+    .new_crc_valid   (new_crc_valid),
+    .crc_last        (crc_last),
+    .orig_crc_valid  (orig_crc_valid)
 );

@@ -4,16 +4,20 @@ cover
 
 [options]
 prove: mode prove
-prove: depth 15
+prove: depth 16
 cover: mode cover
 cover: depth 40
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -f files.f --top fv_txts_edit
 prep -top fv_txts_edit
+# Leave both CRCs and the edit value free, so the FCS and field octets take
+# any value
+prove: cutpoint w:dut.orig_crc w:dut.new_crc w:dut.edit_value
+opt_clean
 
 [files]
 ../../rtl/mto_defs.vh
