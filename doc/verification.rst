@@ -2250,9 +2250,15 @@ Proof              Unit and size               Property
                                                one of the last two cycles.
 ``txts_edit``      ``mto_txts_edit``           Every control lane leaves exactly 13
                                                cycles after it entered. A data octet
-                                               leaves unchanged unless the editor marked
-                                               it as edited or it is one of the four
-                                               octets in front of a terminate character.
+                                               leaves unchanged unless it is one of the
+                                               four octets in front of a terminate
+                                               character, or it is a data octet of the
+                                               correctionField (header octets 8 to 15),
+                                               the originTimestamp (34 to 43) or, with a
+                                               header offset above 22, the UDP checksum
+                                               (-2 and -1) of a frame that the parser
+                                               strobed and whose SOF found
+                                               ``cfg_one_step_en`` set.
 =================  ==========================  ==========================================
 
 The environment is constrained as follows, and nothing else is assumed:
@@ -2264,6 +2270,13 @@ The environment is constrained as follows, and nothing else is assumed:
   least 1, which are the values the range checks let through (with
   ``SLEW_MAX`` = 0 the pending step still drains at its floor of one LSB and
   exceeds the limit);
+- ``txts_edit`` takes the parser's output contract: ``m_sof`` comes two
+  cycles after a start character on lane 0 (``m_sof_lane`` 0) or lane 4
+  (``m_sof_lane`` 4) that is followed by data octets up to the SOF word, never
+  in the first two cycles after reset, and ``m_one_step`` comes once per frame,
+  four cycles after a word of an open frame that holds header octet 15 and does
+  not end it, with an offset of 14, 18 or 22, or of 42 to 90 and 2 past a
+  multiple of 4;
 - ``sync_word`` and ``async_fifo`` hold both resets until each clock has had
   three edges and then release them for good, so a reset in traffic is left
   to the unit test (``make unit-fifo``), and a flop samples the value of its
@@ -2289,12 +2302,27 @@ nanoseconds below 10^9 and a fraction with its carry, to the previous TOD.
 This is the same sum as adding the whole increment, but the solver matches it
 to the unit's carries far faster.
 
-``txts_edit`` takes the edited lanes from the editor, so the proof shows that
-nothing outside them changes but not that the right octets are edited, which
-``make unit-txts`` and ``make pcap-check`` check. A further assertion that
-only data octets are edited passed the base case to 15 cycles, but its
-induction step failed from a state with a frame open since before the trace,
-so it is left out and not proved.
+The ``txts_edit`` harness follows every word on the delay line with its own
+record of the frame it belongs to: a frame number counted from ``m_sof``, the
+octet position from the destination address, the lanes up to the first
+control character, the ``cfg_one_step_en`` value at SOF and, once the parser
+strobes the frame, its header offset. A strobe is given to every word that
+carries the frame number of the word four cycles behind the editor input. The
+allowed octets come from this record alone, so the proof does not depend on
+the editor's own edit lanes. The values written into the fields are not
+checked here, which ``make unit-txts`` and ``make pcap-check`` do.
+
+The induction step needs the editor's single set of edit values tied to the
+frames on the line. The harness keeps the frame number and offset of the last
+candidate taken and of the last commit, and asserts that the front and edit
+stage registers match the record of their words, that a candidate and a valid
+commit belong to a strobed and enabled frame with the same offset, that the
+committed frame is the one at the edit stage or the next one, that none of its
+control characters comes before octet max(64, header offset + 48), and that
+after a newer candidate replaced the edit values, no word of the committed
+frame still in stages 1 to 8 falls on a field of the new offset. The prove task
+leaves both CRC values and the edit value free (Yosys ``cutpoint``), because
+any value in the FCS and field octets is allowed.
 
 Depths and engines
 ~~~~~~~~~~~~~~~~~~
@@ -2303,8 +2331,10 @@ The proofs by k-induction use ``smtbmc`` with yices. Their depth is the number
 of cycles over which the harness and the unit's pipelines become functions of
 the inputs, so that an unreachable start state of the induction step is
 flushed out. ``rec_fifo`` needs 12 cycles for the FIFO state and the picked
-record, ``regs`` 3 cycles for the registered APB decode, and ``txts_edit`` 15
-cycles for the 13-cycle delay line. The TOD proofs are deeper than their
+record, ``regs`` 3 cycles for the registered APB decode, and ``txts_edit`` 16
+cycles for the 13-cycle delay line and the frame record that follows it.
+``txts_edit`` runs on bitwuzla, because yices needed minutes per step for its
+base case. The TOD proofs are deeper than their
 induction steps need, so that the base case reaches their main property. An
 assertion in a clocked block of a harness is checked one step after the cycle
 it samples. The base case of ``tod`` is therefore 10 steps deep to reach the
@@ -2321,39 +2351,41 @@ Results
 
 The table gives the last run of each proof on this machine while it was
 shared with other jobs, so wall times are long against CPU times. The three
-TOD rows come from ``dv/formal/run.sh`` on commit 1bf27cc. The prove
-and cover figures are wall and CPU seconds. ``make formal-ci`` runs the proofs
-marked CI, each under three minutes of CPU, and ``make formal`` runs all of
-them.
+TOD rows come from ``dv/formal/run.sh`` on commit 1bf27cc. The ``txts_edit``
+row comes from its prove task run on its own with sby on commit 5992190,
+while other jobs shared its core. Its cover task and planted faults were not
+run on that commit. The prove and cover figures are wall and CPU seconds.
+``make formal-ci`` runs the proofs marked CI, each under three minutes of CPU,
+and ``make formal`` runs all of them.
 
-==============  =======  =====  ============  ==============  ===========  ========================  ===
-Proof           Engine   Depth  Prove         Prove (s)       Cover (s)    Planted fault, caught by  CI
-==============  =======  =====  ============  ==============  ===========  ========================  ===
-``rec_fifo``    yices    12     PASS          3.0 / 1.3       2.7 / 0.9    ``rec_drop_early``        yes
-                                                                           (``a_conserve``),
-                                                                           ``rec_bypass_late``
-                                                                           (``a_track_stage``)
-``sync_word``   abc pdr  none   PASS          14.7 / 6.9      56.8 / 29.3  ``word_twice``            yes
-                                                                           (``a_give_data``)
-``regs``        yices    3      PASS          278.8 / 154.2   10.7 / 4.8   ``regs_apply_at_commit``  yes
-                                                                           (``a_active_holds``),
-                                                                           ``regs_write_pending``
-                                                                           (``a_shadow_frozen``),
-                                                                           both in the induction
-``async_fifo``  abc pdr  none   PASS          553.8 / 365.7   40.5 / 25.9  ``fifo_binary_pointer``   no
-                                                                           (``a_wgray_step``)
-``txts_edit``   yices    15     PASS          430.7 / 232.7   44.2 / 27.4  ``edit_leak``             no
-                                                                           (``a_octet``), in the
-                                                                           induction
-``tod``         yices    10     PASS          138.3 / 34.8    25.3 / 7.7   ``tod_lost_carry``        yes
-                                                                           (``a_lead_ns``),
-                                                                           ``tod_lost_second``
-                                                                           (``a_advance``)
-``tod_delay``   yices    17     PASS          28.9 / 7.6      24.3 / 7.4   ``tod_short_delay``       yes
-                                                                           (``a_current``)
-``tod_slew``    yices    6      PASS          36.0 / 9.0      7.1 / 2.1    ``tod_slew_no_room``      yes
-                                                                           (``a_share``)
-==============  =======  =====  ============  ==============  ===========  ========================  ===
+==============  ========  =====  ============  ==============  ===========  ========================  ===
+Proof           Engine    Depth  Prove         Prove (s)       Cover (s)    Planted fault, caught by  CI
+==============  ========  =====  ============  ==============  ===========  ========================  ===
+``rec_fifo``    yices     12     PASS          3.0 / 1.3       2.7 / 0.9    ``rec_drop_early``        yes
+                                                                            (``a_conserve``),
+                                                                            ``rec_bypass_late``
+                                                                            (``a_track_stage``)
+``sync_word``   abc pdr   none   PASS          14.7 / 6.9      56.8 / 29.3  ``word_twice``            yes
+                                                                            (``a_give_data``)
+``regs``        yices     3      PASS          278.8 / 154.2   10.7 / 4.8   ``regs_apply_at_commit``  yes
+                                                                            (``a_active_holds``),
+                                                                            ``regs_write_pending``
+                                                                            (``a_shadow_frozen``),
+                                                                            both in the induction
+``async_fifo``  abc pdr   none   PASS          553.8 / 365.7   40.5 / 25.9  ``fifo_binary_pointer``   no
+                                                                            (``a_wgray_step``)
+``txts_edit``   bitwuzla  16     PASS          653.0 / 164.0   not run      ``edit_leak``,            no
+                                                                            ``edit_header_octet``,
+                                                                            not run
+``tod``         yices     10     PASS          138.3 / 34.8    25.3 / 7.7   ``tod_lost_carry``        yes
+                                                                            (``a_lead_ns``),
+                                                                            ``tod_lost_second``
+                                                                            (``a_advance``)
+``tod_delay``   yices     17     PASS          28.9 / 7.6      24.3 / 7.4   ``tod_short_delay``       yes
+                                                                            (``a_current``)
+``tod_slew``    yices     6      PASS          36.0 / 9.0      7.1 / 2.1    ``tod_slew_no_room``      yes
+                                                                            (``a_share``)
+==============  ========  =====  ============  ==============  ===========  ========================  ===
 
 Every planted fault of the TOD proofs is caught by the base case with a
 trace. ``tod_lost_carry`` drops the fraction carry from the nanoseconds that
@@ -2372,7 +2404,13 @@ and ``a_valid_is_pulse`` in ``mto_sync_word_chk``, ``a_wgray_step``,
 ``a_advance``, ``a_trim``, ``a_ns_range``, ``a_lead_ns_range``,
 ``a_current_delayed``, ``a_align_line``, ``a_packet1`` to ``a_packet6`` and
 ``a_line_ns`` in ``mto_tod_chk``, ``a_share_cap`` in ``mto_tod_slew_chk``, and
-``a_ctrl_latency`` and ``a_data_latency`` in ``mto_txts_edit_chk``. The word
+``a_ctrl_latency``, ``a_data_latency``, ``a_data_fields``,
+``a_edit_fields``, ``a_front_state``, ``a_front_idx``, ``a_edit_state``,
+``a_cand``, ``a_job``, ``a_commit``, ``a_line_offset``, ``a_job_frame``,
+``a_commit_frame``, ``a_commit_long`` and ``a_stale`` in
+``mto_txts_edit_chk``. The same checker asserts the parser contract that
+``txts_edit`` assumes (``a_sof_start`` and ``a_strobe_frame``), so every test
+that runs the TX path checks the assumption against the real parser. The word
 count of the word synchronizer and the word order of the asynchronous FIFO are
 not checked in simulation, because a reset in traffic may legally deliver or
 drop a word in flight.

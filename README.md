@@ -134,7 +134,7 @@ commit dfea1a1, before those changes.
 | Worst setup slack at the slow corner: clk / hclk / rx_clk (S) | >= 0 | +634.3 ps / +63.6 ps / +51.6 ps | `make synth` |
 | Mutants: killed / proved equivalent / waived, of the 50 live rows | at most 2 waived | 41 / 5 / 1, with 3 survivors of the fourth draw (M43, M50, M51) still open and 7 rows gone | `make mutants` |
 | Proofs by induction: record FIFO conservation and order, word synchronizer, active bank snapshot and APB completion, TOD advance, TOD delay line and slew share bound | pass, each planted fault caught | all pass; every planted fault caught, those of the register block only by the induction step | `make formal-ci` |
-| Proofs by induction: async FIFO, one-step editor pass-through | pass | both pass | `make formal` |
+| Proofs by induction: async FIFO, one-step editor pass-through and edited octets | pass | both pass | `make formal` |
 | Clock-domain crossings, three shipped builds | none outside a synchronizer or a named bounded crossing | 0 unlisted; a planted raw-pointer compare is caught | `make cdc` |
 | Line and branch coverage of the RTL | 90 % | 100 % of the lines and branches of `rtl/common`, `mto_exch*` and `mto_rxts` from their unit benches, with 2 listed exclusions; the other units and the top-level tests not yet measured | `make coverage` |
 | Flop bits, default build | | 86,188 (86,716 before the parse result trim) | `make synth-flops` |
@@ -165,7 +165,7 @@ Tests listed in `dv/tests/known_fail.txt` are expected to fail, and
 | Layout | No unit has completed place and route. `mto_servo` was stopped in detailed route; its sign-off step and its DRC, antenna and electrical checks have only run on the globally routed database. The top-level glue, the wires between units and the top-level clock tree are covered only by the port budgets. |
 | `make synth` with the unit hierarchy | The target now keeps the units as hierarchy and prints a table per unit, and its SDC and timing script find pins through the unit boundaries. It has not completed a run since that change, so there is no per-unit cell and area table yet (`make synth-flops` gives flop bits per unit). |
 | Open mutants | M43 (an editor flag reset high), M50 (a servo slew register reset value) and M51 (the two saturation values of the servo's saturating adder swapped) survived their unit tests and have neither a new test nor a proof. Their result stays empty, so `make mutants` leaves them out until they have one (`MUTANT_ARGS=--pending` runs them). M51 shows that `tb_servo` never drives that adder into saturation. |
-| One-step editor proof | The proof of the one-step editor (`txts_edit`) takes the edited lanes from the editor itself, so "only data octets are edited" is not proved. |
+| One-step editor proof | `txts_edit` proves which octets the editor can change, with the allowed octets derived from the parser's outputs, but not the values written into them, which only `make unit-txts` and `make pcap-check` check. It assumes the parser's output contract, which the bound checker asserts in simulation but no proof covers. |
 | Crossing check | `make cdc` works on word-level cells, so a crossing into one bit of an arithmetic cell is listed for every bit it drives. Data input ports are not tied to a clock, because Yosys does not read the SDC, so only reset inputs count as sources. Whether the bounded delays hold is left to timing. |
 | Coverage | `make coverage` has not run end to end. The benches of the DDMTD, register, servo, TOD and TX units and every closed-loop test have no coverage data yet, so the servo, register and merge covergroups have not been sampled. No test sends a MALFORMED frame on RX. |
 | RTL review items left open | The valid-qualified TOD commands of `mto_servo` (`slew_valid`, `align_valid`, `trim_valid` and their data) still lack the `m_` bus prefix. Four paths put a wide compare or negation in front of a wide add in one cycle and are not pipelined. Synthesized alone and timed without wires, the `mto_ddmtd_merge` seconds carry has 1,316.5 ps of slack, the `mto_tod_pulse` half carry 1,731.0 ps and the tracker's two chained adds 892.7 ps, and the servo clamps sit in a unit whose worst path had 634.3 ps in the last whole-design synthesis. None of these margins has been seen after layout. |
