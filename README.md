@@ -140,7 +140,7 @@ with 68 of 68 records per port and direction.
 | Worst setup slack at the slow corner: clk / hclk / rx_clk (S) | >= 0 | +634.3 ps / +63.6 ps / +51.6 ps | `make synth` |
 | Mutants: killed / proved equivalent / waived, of the 48 live rows | at most 2 waived | 40 / 5 / 1, with M04 and M43 still open and 9 rows gone; the exchange rows were run again on commit 2106eb4, and M50 and M51 were killed on commit f7d1a82 (`scripts/mutants.py run M50 M51`) | `make mutants` |
 | Proofs by induction: record FIFO conservation and order, word synchronizer, active bank snapshot and APB completion, TOD advance, TOD delay line and slew share bound | pass, each planted fault caught | all pass; every planted fault caught, those of the register block only by the induction step | `make formal-ci` |
-| Proofs by induction: async FIFO, one-step editor pass-through | pass | both pass | `make formal` |
+| Proofs by induction: async FIFO, one-step editor pass-through and edited octets | pass | both pass | `make formal` |
 | Clock-domain crossings, three shipped builds | none outside a synchronizer or a named bounded crossing | 0 unlisted, and the same 67 crossing ends in each build once the port index is left out; a planted raw-pointer compare is caught | `make cdc-all` (CI runs `make cdc` on the default build) |
 | Line and branch coverage of the RTL | 90 % | 100 % of the lines and branches of `rtl/common`, `mto_exch*` and `mto_rxts` from their unit benches, with 2 listed exclusions; the other units and the top-level tests not yet measured | `make coverage` |
 | Flop bits, default build | | 86,188 (86,716 before the parse result trim) | `make synth-flops` |
@@ -171,7 +171,7 @@ Tests listed in `dv/tests/known_fail.txt` are expected to fail, and
 | `make synth` with the unit hierarchy | The target now keeps the units as hierarchy and prints a table per unit, and its SDC and timing script find pins through the unit boundaries. It has not completed a run since that change, so there is no per-unit cell and area table yet (`make synth-flops` gives flop bits per unit). |
 | Open mutants | M04 (the reset value of stage 3 of the shared difference pipeline) survived `tb_exch` on commit 2106eb4. Every testbench case starts with a configuration that restarts both channels in the first cycle after reset, which drops the false entry, so a case with the reset values in every identity field is needed. M43 (the open flag of the one-step editor reset high) survives `tb_txts`, including its resets inside an edited Sync, and has no proof. The flag closes in the first cycle after reset, because the edit stage then holds the Idle word of the reset. An eqy proof must know that word, and a trial with it unmatched left the CRC flags, the FCS lane line and the edit and fix selects to PDR, which was not completed. Their results stay empty, so `make mutants` leaves them out (`MUTANT_ARGS=--pending` runs it). |
 | Reference status at a disabling switchover | A commit that clears `servo_en` and hands over to a new `REF_PORT` while the servo is in PLL is no switchover by the specification, so its update must judge the old port. In the one case seen, the old port had `in_range` low and the new port was usable, and the RTL reported `sts_ref_ok` 1 for that epoch against 0 from the model. `tb_servo` found it when the saturation cases ran before the random runs and shifted the stream of random seed 1. The cases now run after them, so `unit-servo` passes, and no directed case holds this yet. |
-| One-step editor proof | The proof of the one-step editor (`txts_edit`) takes the edited lanes from the editor itself, so "only data octets are edited" is not proved. |
+| One-step editor proof | `txts_edit` proves which octets the editor can change, with the allowed octets derived from the parser's outputs, but not the values written into them, which only `make unit-txts` and `make pcap-check` check. It assumes the parser's output contract, which the bound checker asserts in simulation but no proof covers. |
 | Crossing check | `make cdc` works on word-level cells, so a crossing into one bit of an arithmetic cell is listed for every bit it drives. Data input ports are not tied to a clock, because Yosys does not read the SDC, so only reset inputs count as sources. Whether the bounded delays hold is left to timing. |
 | Coverage | `make coverage` has not run end to end. The benches of the DDMTD, register, servo, TOD and TX units and every closed-loop test have no coverage data yet, so the servo, register and merge covergroups have not been sampled. No test sends a MALFORMED frame on RX. |
 | RTL review items left open | In the exchange unit the inputs `shift_valid` and `shift_value` of `mto_exch_gate` and `sample_valid` of `mto_exch_outlier` still lack the `s_` bus prefix, and the offset, identity and counter ports of the `mto_exch*` modules still have literal widths. Four paths put a wide compare or negation in front of a wide add in one cycle and are not pipelined. Synthesized alone and timed without wires, the `mto_ddmtd_merge` seconds carry has 1,316.5 ps of slack, the `mto_tod_pulse` half carry 1,731.0 ps and the tracker's two chained adds 892.7 ps, and the servo clamps sit in a unit whose worst path had 634.3 ps in the last whole-design synthesis. None of these margins has been seen after layout. |
