@@ -43,8 +43,9 @@ endfunction
 // Bytes the message body needs after the header
 function automatic int ptp_needed(logic [3:0] msg_type);
   case (msg_type)
-    `MTO_MSG_SYNC, `MTO_MSG_DELAY_REQ, `MTO_MSG_FOLLOW_UP: return 44;
-    `MTO_MSG_DELAY_RESP: return 54;
+    `MTO_MSG_SYNC, `MTO_MSG_DELAY_REQ, `MTO_MSG_PDELAY_REQ, `MTO_MSG_FOLLOW_UP: return 44;
+    // 4'hA is Pdelay_Resp_Follow_Up, which has no define
+    `MTO_MSG_DELAY_RESP, `MTO_MSG_PDELAY_RESP, 4'hA: return 54;
     default: return 34;
   endcase
 endfunction
@@ -123,7 +124,7 @@ function automatic parse_t parse_frame(byte_q_t frame, int sof_lane, bit [7:0] e
     r.msg[`MTO_PR_ENCAP] = encap;
     r.msg[`MTO_PR_MSG_TYPE] = mt;
     r.event_msg = (mt < 4);
-    if (len >= at + ptp_needed(mt)) r.ptp = 1;
+    if (len >= at + ptp_needed(mt) && get_be(frame, at + 2, 2) >= ptp_needed(mt)) r.ptp = 1;
     if (len >= at + 34) begin
       r.msg[`MTO_PR_DOMAIN] = frame[at+4];
       r.msg[`MTO_PR_FLAGS]  = get_be(frame, at + 6, 2);

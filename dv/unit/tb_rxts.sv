@@ -25,7 +25,8 @@ module tb_rxts;
     K_NOT_PTP,
     K_BAD_FCS,
     K_RUNT,
-    K_ABORT
+    K_ABORT,
+    K_SHORT_PTP
   } kind_t;
 
   typedef struct {
@@ -46,6 +47,9 @@ module tb_rxts;
     bit          mts_coarse;
     int          encap;
     bit          one_step;
+    int          msg_keep;
+    int          len_short;
+    logic [2:0]  model_status;
   } frame_t;
 
   typedef struct packed {
@@ -247,6 +251,15 @@ module tb_rxts;
       m = {m, fr.seq[15:8], fr.seq[7:0], 8'h00, 8'h00};
       repeat (ptp_len - 34) m.push_back(8'($urandom));
 
+      // Cut the message or understate messageLength for a short PTP frame
+      if (fr.kind == K_SHORT_PTP) begin
+        int message_length = ptp_len - fr.len_short;
+        m[2] = 8'(message_length >> 8);
+        m[3] = 8'(message_length);
+        if (fr.msg_keep >= 0 && fr.msg_keep < m.size()) m = m[0:fr.msg_keep-1];
+        ptp_len = m.size();
+      end
+
       // Wrap the message in IPv4 or IPv6 and UDP when asked
       port = (fr.kind == K_GENERAL) ? 16'd320 : 16'd319;
       if (fr.encap == 1) begin
@@ -299,6 +312,10 @@ module tb_rxts;
     build_frame(f, fr, pad);
     if (fr.keep == 0) f.delete();
     else if (fr.keep > 0 && fr.keep < f.size()) f = f[0:fr.keep-1];
+
+    // Take the status of a short PTP frame from the reference model
+    if (fr.kind == K_SHORT_PTP) fr.model_status = mto_model_pkg::parse_frame(f, 0, 8'd0).status;
+
     if (packed_start) begin
       while ((lanes.size() % 4) != 0) lanes.push_back({1'b1, `MTO_XGMII_IDLE});
       fr.lane4 = (lanes.size() % 8) == 4;
@@ -331,6 +348,9 @@ module tb_rxts;
     fr.skipped = 1'b0;
     fr.encap = 0;
     fr.one_step = 1'b0;
+    fr.msg_keep = -1;
+    fr.len_short = 0;
+    fr.model_status = `MTO_PST_OK;
     if (r < 30) fr.kind = K_EVENT;
     else if (r < 45) begin
       fr.kind = K_EVENT;
@@ -376,6 +396,32 @@ module tb_rxts;
       end
       add_frame_ext(fr, 0, packed_start);
       if (!packed_start) add_idles($urandom_range(0, 12));
+    end
+  endfunction
+
+  // PTP messages cut short or with a messageLength below what their type
+  // needs, over Ethernet, IPv4 and IPv6
+  function automatic void add_short_ptp(input int n);
+    logic [3:0] types[4] = '{`MTO_MSG_SYNC, `MTO_MSG_DELAY_REQ, `MTO_MSG_FOLLOW_UP,
+                             `MTO_MSG_DELAY_RESP};
+    for (int i = 0; i < n; i++) begin
+      frame_t fr = random_frame();
+      int need;
+      fr.kind = K_SHORT_PTP;
+      fr.msg_type = types[$urandom_range(0, 3)];
+      fr.encap = i % 3;
+      fr.one_step = (fr.msg_type == `MTO_MSG_SYNC) && $urandom_range(0, 1);
+      need = (fr.msg_type == `MTO_MSG_DELAY_RESP) ? 54 : 44;
+      if (i % 2 == 0) begin
+        fr.msg_keep = $urandom_range(2, need - 1);
+
+        // Padding would complete a cut message over Ethernet, so state the kept length there
+        if (fr.encap == 0) fr.len_short = need - fr.msg_keep;
+      end else begin
+        fr.len_short = $urandom_range(1, need);
+      end
+      add_frame(fr, 0);
+      add_idles(8 * $urandom_range(0, 4));
     end
   endfunction
 
@@ -790,6 +836,14 @@ module tb_rxts;
       if (frames[id].lost) continue;
       if (frames[id].kind inside {K_BAD_FCS, K_ABORT}) exp_cnt[3]++;
       if (frames[id].kind == K_RUNT) exp_cnt[5]++;
+      if (frames[id].kind == K_SHORT_PTP) begin
+        case (frames[id].model_status)
+          `MTO_PST_BAD_FCS, `MTO_PST_ABORT: exp_cnt[3]++;
+          `MTO_PST_RUNT: exp_cnt[5]++;
+          `MTO_PST_MALFORMED: exp_cnt[6]++;
+          default: ;
+        endcase
+      end
     end
   endfunction
 
@@ -983,6 +1037,30 @@ module tb_rxts;
     run_until_idle();
     drain_host();
     check_counters("core reset");
+
+    // Short PTP messages, counted as the reference model classifies them
+    $display("[%0d] short PTP messages", cyc);
+    begin
+      int cnt_before[9];
+      int malformed;
+      malformed = 0;
+      first = frames.size();
+      cnt_before = got_cnt;
+      add_short_ptp(600);
+      count_statuses(first);
+      run_until_idle();
+      drain_host();
+      check_counters("short PTP");
+      for (int id = first; id < frames.size(); id++)
+        if (frames[id].model_status == `MTO_PST_MALFORMED) malformed++;
+      $display("[%0d] short PTP: frames %0d, MALFORMED by the model %0d, RX_MALFORMED counted %0d",
+               cyc, frames.size() - first, malformed, got_cnt[6] - cnt_before[6]);
+      check(malformed == frames.size() - first, $sformatf(
+            "short PTP: the model finds %0d of %0d frames MALFORMED", malformed,
+            frames.size() - first));
+      check(got_cnt[6] - cnt_before[6] == malformed, $sformatf(
+            "short PTP: RX_MALFORMED %0d expected %0d", got_cnt[6] - cnt_before[6], malformed));
+    end
 
     // Coverage of the arithmetic and the counter sampling
     check(rec_ids.size() == 0, $sformatf("%0d records missing", rec_ids.size()));
