@@ -158,11 +158,14 @@ $(COV_DIR)/unit_%/sim: dv/unit/tb_%.sv $(SIM_SRCS)
 	  -f $(RTL_F) -f $(DV_F) $$(test -f dv/unit/tb_$*.f && echo -f dv/unit/tb_$*.f) \
 	  dv/unit/tb_$*.sv -o sim > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; exit 1; }
 
+# A unit of dv/tests/unit_subsets.txt runs its CI subset, as in make test
 $(COV_DIR)/unit-%.dat: $(COV_DIR)/unit_%/sim
-	@echo "coverage: run unit $*"
-	@rm -f $@; $< $(RUNFLAGS) +verilator+coverage+file+$@ > $(COV_DIR)/unit-$*.log 2>&1; \
-	  rc=$$?; tail -1 $(COV_DIR)/unit-$*.log; \
-	  test $$rc -eq 0 && grep -q ' 0 failed' $(COV_DIR)/unit-$*.log || { rm -f $@; exit 1; }
+	@args=$$(grep -v '^#' dv/tests/unit_subsets.txt | awk '$$1 == "$*"' | cut -d' ' -f2-); \
+	  echo "coverage: run unit $* $$args"; \
+	  rm -f $@; $< $(RUNFLAGS) $$args +verilator+coverage+file+$@ > $(COV_DIR)/unit-$*.log 2>&1; \
+	  rc=$$?; grep ' failed' $(COV_DIR)/unit-$*.log | tail -1; \
+	  test $$rc -eq 0 && grep -q ' 0 failed' $(COV_DIR)/unit-$*.log && exit 0; \
+	  echo "coverage: unit $* FAILED, see $(COV_DIR)/unit-$*.log"; rm -f $@; exit 1
 
 $(COV_DIR)/top_%/sim: $(SIM_SRCS)
 	@mkdir -p $(@D)
@@ -177,7 +180,7 @@ $(COV_DIR)/top-%.dat: $(COV_DIR)/top_$$(shell grep -h '^$$* ' dv/tests/ci_tests.
 	@echo "coverage: run top $*"
 	@rm -f $@; $< $(RUNFLAGS) +TEST=$* $$(grep -h '^$* ' dv/tests/ci_tests.txt | cut -d' ' -f3-) \
 	  +verilator+coverage+file+$@ > $(COV_DIR)/top-$*.log 2>&1; \
-	  rc=$$?; tail -1 $(COV_DIR)/top-$*.log; \
+	  rc=$$?; grep ' failed' $(COV_DIR)/top-$*.log | tail -1; \
 	  test $$rc -eq 0 && grep -q ' 0 failed' $(COV_DIR)/top-$*.log && exit 0; \
 	  if echo " $(KNOWN_FAIL) " | grep -q " $* " && test -f $@; then echo "coverage: top $* failed (known issue)"; \
 	  else echo "coverage: top $* FAILED"; rm -f $@; exit 1; fi
