@@ -1467,13 +1467,26 @@ Verilator builds share the same job slots.
 The target builds every unit testbench (``dv/unit/tb_*.sv``) and every build
 named in ``dv/tests/ci_tests.txt`` with coverage into ``build/cov``, runs
 each unit testbench and each CI top-level test with
-``+verilator+coverage+file``, and gives one data file per run. A run that
-fails loses its data file unless the test is listed in
-``dv/tests/known_fail.txt``. ``scripts/cov_summary.py`` then merges the files
-with ``verilator_coverage --write``, writes annotated sources to
+``+verilator+coverage+file``, and gives one data file per run. A unit listed
+in ``dv/tests/unit_subsets.txt`` runs with the plusargs of its CI subset, as
+in ``make test``, so ``tb_ddmtd`` runs with ``+short``. A run that fails
+loses its data file unless the test is listed in ``dv/tests/known_fail.txt``.
+``scripts/cov_summary.py`` then merges the files with
+``verilator_coverage --write``, writes annotated sources to
 ``build/cov/annotate`` and prints one row per unit. It fails when a data file
-is missing, when a line of the merged file cannot be read, or when an
-exclusion matches no point.
+is missing, when a line of the merged file cannot be read or names a kind of
+point it does not know, or when an exclusion matches no point of a file that
+has data. The exclusions of a file without data are listed as not checked.
+The points of the checkers' ``cover`` statements are counted on a line of
+their own and left out of the table.
+
+You can build and run one testbench with ``make build/cov/unit-<name>.dat``
+and one CI test with ``make build/cov/top-<test>.dat``. To summarize a set of
+data files, for example after a partial run, call the script yourself:
+
+.. code-block:: sh
+
+   python3 scripts/cov_summary.py build/cov build/cov/unit-rxts.dat build/cov/unit-tod.dat
 
 ==================  ===========================================================
 Kind                Points
@@ -1586,64 +1599,129 @@ branch taken                   records of one port are at least 9 cycles apart,
 Results
 ~~~~~~~
 
-The figures below were measured on the RTL of commit ``6d3c2a7`` with the
-coverage modules, summary script and exclusions of this section, on a
-machine shared with other builds. Only four unit testbenches finished their
-instrumented build and run in that session: ``tb_fifo``, ``tb_parser``
-(before its long-frame case was added), ``tb_exch`` and ``tb_rxts`` (with its
-IPv4, IPv6 and one-step case, at commit ``ca19f7e``). The other
-unit testbenches and every top-level test have no coverage figures yet,
-because their instrumented builds and runs did not finish in the time
-available. You get the full table with ``make coverage`` on a quiet machine.
-The figures are the output of ``scripts/cov_summary.py`` for those four data
-files:
+The figures below are the output of ``scripts/cov_summary.py`` over the data
+files of the runs listed in the next table. Each run was made with its own
+``make build/cov/unit-<name>.dat`` or ``make build/cov/top-<test>.dat``, one
+build or run at a time on one core shared with other jobs. The RTL is that of
+commit ``e7f2e65``, and the testbenches, reference model and coverage scripts
+are those of commit ``1bd3b7d``, which changes no RTL.
 
-========  ==================  ==================  ======================  ================
-Group     Line                Branch              Toggle                  Bins
-========  ==================  ==================  ======================  ================
-common    85/85 (100.0%)      144/144 (100.0%)    10966/13156 (83.4%)
-exch      67/67 (100.0%)      150/150 (100.0%)    23181/24404 (95.0%)     6/6 (100.0%)
-fifo                                                                      6/6 (100.0%)
-parser                                                                    61/79 (77.2%)
-rxts      26/26 (100.0%)      44/44 (100.0%)      3914/4032 (97.1%)
-stamp                                                                     3/5 (60.0%)
-all       178/178 (100.0%)    338/338 (100.0%)    38061/41592 (91.5%)     76/96 (79.2%)
-========  ==================  ==================  ======================  ================
+===========================  =======================================
+Run                          Result
+===========================  =======================================
+``unit-ddmtd`` (``+short``)  ``tb_ddmtd: 61 passed, 0 failed``
+``unit-exch``                ``tb_exch: 13455 passed, 0 failed``
+``unit-fifo``                ``tb_fifo: 138654 passed, 0 failed``
+``unit-parser``              ``tb_parser: 268790 passed, 0 failed``
+``unit-regs``                ``tb_regs: 7687 passed, 0 failed``
+``unit-rxts``                ``tb_rxts: 71216 passed, 0 failed``
+``unit-servo``               ``tb_servo: 203 passed, 0 failed``
+``unit-tod``                 ``tb_tod: 719980 passed, 0 failed``
+``unit-txts``                ``tb_txts: 164833 passed, 0 failed``
+``top-irq_sources``          ``irq_sources: 133 passed, 0 failed``
+``top-lock_p20_2step``       ``lock_p20_2step: 28 passed, 0 failed``
+===========================  =======================================
 
-The ``exch`` row covers ``mto_exch_chan``, ``mto_exch_dreq`` and the other
-parts that ``tb_exch`` instantiates. The units ``ddmtd``, ``regs``, ``servo``,
-``tod``, ``txts`` and ``top`` have no row, and neither have the covergroups
-``cg_servo_*``, ``cg_regs_*`` and ``cg_ddmtd_*``, whose modules none of the
-four testbenches contains. The requirements' sign-off figure of 90% of the
-lines and branches of the whole RTL is therefore not yet measured.
+======  ===============  ================  =======================  ===============
+Group   Line             Branch            Toggle                   Bins
+======  ===============  ================  =======================  ===============
+common  86/86 (100.0%)   144/144 (100.0%)  11,408/13,468 (84.7%)
+ddmtd   74/74 (100.0%)   187/194 (96.4%)   15,794/16,560 (95.4%)    15/16 (93.8%)
+exch    67/67 (100.0%)   150/150 (100.0%)  23,181/24,404 (95.0%)    6/6 (100.0%)
+fifo                                                                6/6 (100.0%)
+parser                                                              79/79 (100.0%)
+regs    72/72 (100.0%)   162/162 (100.0%)  26,775/27,916 (95.9%)    46/46 (100.0%)
+rxts    27/27 (100.0%)   44/44 (100.0%)    4,623/4,730 (97.7%)
+servo   115/118 (97.5%)  109/110 (99.1%)   16,519/16,836 (98.1%)    16/16 (100.0%)
+stamp                                                               5/5 (100.0%)
+tod     47/47 (100.0%)   75/78 (96.2%)     14,123/15,448 (91.4%)
+txts    25/25 (100.0%)   74/74 (100.0%)    7,423/7,758 (95.7%)
+all     513/516 (99.4%)  945/956 (98.8%)   119,846/127,120 (94.3%)  173/174 (99.4%)
+======  ===============  ================  =======================  ===============
+
+Of the 174 covergroup bins, 173 were hit. The bin not hit is
+``cg_ddmtd_fall.x_outcome_arrival.clamped_x_first_quarter``. The line and
+branch figures leave out the exclusions listed above. Toggle points come from
+the unit testbenches only, because the top-level builds are made without
+toggle coverage.
+
+What was not measured
+~~~~~~~~~~~~~~~~~~~~~
+
+The full ``tb_ddmtd`` run of ``make long`` was started with coverage and
+stopped after 1.4 million of its 14.7 million core cycles, because it would
+have held the shared core for about two hours. The ``ddmtd`` figures come from
+the ``+short`` subset and the two top-level tests.
+
+Only two of the 35 CI tests were run, ``top-lock_p20_2step`` and
+``top-irq_sources``, both in the ``P1_N10_D16`` build. That instrumented build
+took 34 min on the shared core and ``top-lock_p20_2step`` 10 min. The other 33
+CI tests were not run, and neither were the builds ``P4_N10_D16`` and
+``P4_N14_D16`` that seven of them need. ``tb_servo_smoke`` was not run, and
+``tb_exchm`` was still in its random streams when these figures were taken, so
+neither is in the table. The figures are therefore those of nine unit
+testbenches and two closed-loop tests, not of the whole CI set.
+
+``mto_top.v`` holds only instances and has no line or branch point, so it has
+no row. Every other RTL file has data. The 90 % of the lines and branches that
+the requirements ask for is reached in every group, but it has been measured
+without most of the CI tests.
 
 Open holes
 ~~~~~~~~~~
 
-These bins were not hit by the four runs:
+These points were not reached by the runs above. None of them was excluded,
+because no proof or argument that they are unreachable has been written.
 
-=========================================  =====================================
-Bins                                       Reached by
-=========================================  =====================================
-Every ``cg_parser_*`` bin of TX, and the   ``tb_txts`` and the top-level tests,
-TX kinds of ``cg_stamp_pstep``             not yet measured
-MALFORMED on RX (``x_status_dir``)         No test yet. ``tb_rxts`` sends no
-                                           MALFORMED frame, because its frame
-                                           accounting has no such kind.
-=========================================  =====================================
+===================================  =====================================================================
+Point                                What it is
+===================================  =====================================================================
+``mto_ddmtd_deglitch.v`` 40, branch  Run length held at its maximum of 0xFFFF
+``mto_ddmtd_deglitch.v`` 71, branch  A deglitch window of 0 or 1 (``DGL_WIN``)
+``mto_ddmtd_fdet.v`` 56, branch      Frequency detector accumulator saturated
+``mto_ddmtd_fdet.v`` 122, branch     RX clock found stopped while the hold count runs
+``mto_ddmtd_fdet.v`` 233, branch     Beat age held at its maximum (no beat for that long)
+``mto_ddmtd_phase.v`` 33, branch     Cycles since the last edge held at the maximum
+``mto_ddmtd_tracker.v`` 123, branch  Tracker seed from an ``fdet`` of 0x8000_0000
+``mto_exch_chan.v`` 136, branch      ?
+``mto_servo.v`` 339, line            Default arm of the multiplier result case (a result outside its slot)
+``mto_servo_mul.v`` 125, branch      Gain shift below -32, clamped to zero
+``mto_servo_ref.v`` 185, line        Phase sample gap count held at its maximum
+``mto_servo_ref.v`` 192, line        Offset gap count held at its maximum
+``mto_tod.v`` 263, branch            Step whose nanoseconds reach one second, carried into the seconds
+``mto_tod_slew.v`` 77, branch        Pending step cap shifted to zero and raised to 1
+``mto_tod_slew.v`` 264, branch       Lead pending step saturated
+===================================  =====================================================================
 
-Two cases were added for holes that the first runs showed. ``tb_parser``
-sends frames longer than 1 KiB in each encapsulation, each followed by a
-short frame, which reaches the saturation of the parser's octet position in
-the parser's own testbench. In the merged figures ``tb_rxts`` already reaches
-it with its 1400-octet Sync.
-``tb_rxts`` sends 150 frames over Ethernet, IPv4 and IPv6 UDP, with every
-second Sync one-step, and checks the encapsulation and ``twoStepFlag`` of
-every record as well as the counters. Its run above hits the RX bins of IPv4,
-IPv6 and one-step Syncs, which no earlier test reached, because the
-top-level master sends Ethernet frames only. Both pass (``tb_parser: 268790
-passed, 0 failed`` in a build without coverage, and ``tb_rxts: 60804 passed,
-0 failed`` with and without coverage).
+Cases added for holes
+~~~~~~~~~~~~~~~~~~~~~
+
+``tb_rxts`` sends 600 PTP messages that are too short for their
+messageType, after its other cases and over Ethernet, IPv4 and IPv6 in turn,
+with Sync, Delay_Req, Follow_Up and Delay_Resp. Every second message is cut
+inside its body with messageLength left as the type needs. Over Ethernet the
+padding to 64 octets would complete such a message, so there messageLength is
+set to the octets kept. The other messages are whole, with a messageLength
+of 0 to one octet below what the type needs. The status of each frame comes
+from ``parse_frame`` of the reference model, which must find all 600
+MALFORMED, and the testbench expects ``RX_MALFORMED`` to count each one and no
+record, host record or other counter to move. The run reports
+``short PTP: frames 600, MALFORMED by the model 600, RX_MALFORMED counted
+600`` and hits the MALFORMED bin of RX in ``cg_parser_status``.
+
+The reference model had no messageLength check and gave Pdelay_Req,
+Pdelay_Resp and Pdelay_Resp_Follow_Up the 34 octets of a bare header. It now
+follows the table of the specification in both, and ``tb_exchm`` checks that
+a Sync with a messageLength of 43 inside a padded Ethernet frame is MALFORMED.
+
+Two earlier cases were added for holes that the first runs showed.
+``tb_parser`` sends frames longer than 1 KiB in each encapsulation, each
+followed by a short frame, which reaches the saturation of the parser's octet
+position. ``tb_rxts`` sends 150 frames over Ethernet, IPv4 and IPv6 UDP, with
+every second Sync one-step, and checks the encapsulation and ``twoStepFlag``
+of every record as well as the counters. It hits the RX bins of IPv4, IPv6
+and one-step Syncs, which the top-level master, sending Ethernet frames only,
+never reaches.
 
 Mutation testing
 ----------------
