@@ -1606,11 +1606,12 @@ build or run at a time on one core shared with other jobs. The RTL is that of
 commit ``e7f2e65``, and the testbenches, reference model and coverage scripts
 are those of commit ``1bd3b7d``, which changes no RTL.
 
-===========================  =======================================
+===========================  ==========================================
 Run                          Result
-===========================  =======================================
+===========================  ==========================================
 ``unit-ddmtd`` (``+short``)  ``tb_ddmtd: 61 passed, 0 failed``
 ``unit-exch``                ``tb_exch: 13455 passed, 0 failed``
+``unit-exchm``               ``tb_exchm: 336 passed, 0 failed``
 ``unit-fifo``                ``tb_fifo: 138654 passed, 0 failed``
 ``unit-parser``              ``tb_parser: 268790 passed, 0 failed``
 ``unit-regs``                ``tb_regs: 7687 passed, 0 failed``
@@ -1618,16 +1619,19 @@ Run                          Result
 ``unit-servo``               ``tb_servo: 203 passed, 0 failed``
 ``unit-tod``                 ``tb_tod: 719980 passed, 0 failed``
 ``unit-txts``                ``tb_txts: 164833 passed, 0 failed``
+``top-exch_faults_2step``    ``exch_faults_2step: 63 passed, 0 failed``
 ``top-irq_sources``          ``irq_sources: 133 passed, 0 failed``
 ``top-lock_p20_2step``       ``lock_p20_2step: 28 passed, 0 failed``
-===========================  =======================================
+``top-loss_link``            ``loss_link: 24 passed, 0 failed``
+``top-reconfig_refused``     ``reconfig_refused: 37 passed, 0 failed``
+===========================  ==========================================
 
 ======  ===============  ================  =======================  ===============
 Group   Line             Branch            Toggle                   Bins
 ======  ===============  ================  =======================  ===============
 common  86/86 (100.0%)   144/144 (100.0%)  11,408/13,468 (84.7%)
 ddmtd   74/74 (100.0%)   187/194 (96.4%)   15,794/16,560 (95.4%)    15/16 (93.8%)
-exch    67/67 (100.0%)   150/150 (100.0%)  23,181/24,404 (95.0%)    6/6 (100.0%)
+exch    67/67 (100.0%)   150/150 (100.0%)  23,616/24,404 (96.8%)    6/6 (100.0%)
 fifo                                                                6/6 (100.0%)
 parser                                                              79/79 (100.0%)
 regs    72/72 (100.0%)   162/162 (100.0%)  26,775/27,916 (95.9%)    46/46 (100.0%)
@@ -1636,7 +1640,7 @@ servo   115/118 (97.5%)  109/110 (99.1%)   16,519/16,836 (98.1%)    16/16 (100.0
 stamp                                                               5/5 (100.0%)
 tod     47/47 (100.0%)   75/78 (96.2%)     14,123/15,448 (91.4%)
 txts    25/25 (100.0%)   74/74 (100.0%)    7,423/7,758 (95.7%)
-all     513/516 (99.4%)  945/956 (98.8%)   119,846/127,120 (94.3%)  173/174 (99.4%)
+all     513/516 (99.4%)  945/956 (98.8%)   120,281/127,120 (94.6%)  173/174 (99.4%)
 ======  ===============  ================  =======================  ===============
 
 Of the 174 covergroup bins, 173 were hit. The bin not hit is
@@ -1651,16 +1655,16 @@ What was not measured
 The full ``tb_ddmtd`` run of ``make long`` was started with coverage and
 stopped after 1.4 million of its 14.7 million core cycles, because it would
 have held the shared core for about two hours. The ``ddmtd`` figures come from
-the ``+short`` subset and the two top-level tests.
+the ``+short`` subset and the top-level tests.
 
-Only two of the 35 CI tests were run, ``top-lock_p20_2step`` and
-``top-irq_sources``, both in the ``P1_N10_D16`` build. That instrumented build
-took 34 min on the shared core and ``top-lock_p20_2step`` 10 min. The other 33
-CI tests were not run, and neither were the builds ``P4_N10_D16`` and
-``P4_N14_D16`` that seven of them need. ``tb_servo_smoke`` was not run, and
-``tb_exchm`` was still in its random streams when these figures were taken, so
-neither is in the table. The figures are therefore those of nine unit
-testbenches and two closed-loop tests, not of the whole CI set.
+Only five of the 35 CI tests were run, ``top-exch_faults_2step``,
+``top-irq_sources``, ``top-lock_p20_2step``, ``top-loss_link`` and
+``top-reconfig_refused``, all in the ``P1_N10_D16`` build. That instrumented
+build took 34 min on the shared core and ``top-lock_p20_2step`` 10 min. The
+other 30 CI tests were not run, and neither were the builds ``P4_N10_D16`` and
+``P4_N14_D16`` that seven of them need. ``tb_servo_smoke`` was not run, so it
+is not in the table. The figures are therefore those of ten unit testbenches
+and five closed-loop tests, not of the whole CI set.
 
 ``mto_top.v`` holds only instances and has no line or branch point, so it has
 no row. Every other RTL file has data. The 90 % of the lines and branches that

@@ -136,7 +136,7 @@ commit dfea1a1, before those changes.
 | Proofs by induction: record FIFO conservation and order, word synchronizer, active bank snapshot and APB completion | pass, each planted fault caught | all pass; every planted fault caught, those of the register block only by the induction step | `make formal-ci` |
 | Proofs by induction: async FIFO, one-step editor pass-through | pass | both pass | `make formal` |
 | Clock-domain crossings, three shipped builds | none outside a synchronizer or a named bounded crossing | 0 unlisted; a planted raw-pointer compare is caught | `make cdc` |
-| Line and branch coverage of the RTL | 90 % | 99.4 % of the lines (513 of 516) and 98.8 % of the branches (945 of 956) with 10 listed exclusions, 173 of 174 covergroup bins, from 9 unit testbenches (`tb_ddmtd` as its `+short` subset) and 2 of the 35 CI tests (`top-irq_sources`, `top-lock_p20_2step`) on commit 1bd3b7d. The other CI tests were not run | `make build/cov/unit-<name>.dat`, `make build/cov/top-<test>.dat` |
+| Line and branch coverage of the RTL | 90 % | 99.4 % of the lines (513 of 516) and 98.8 % of the branches (945 of 956) with 10 listed exclusions, 173 of 174 covergroup bins, from 10 unit testbenches (`tb_ddmtd` as its `+short` subset) and 5 of the 35 CI tests (`top-exch_faults_2step`, `top-irq_sources`, `top-lock_p20_2step`, `top-loss_link`, `top-reconfig_refused`) on commit 1bd3b7d. The other CI tests were not run | `make build/cov/unit-<name>.dat`, `make build/cov/top-<test>.dat` |
 | Flop bits, default build | | 86,188 (86,716 before the parse result trim) | `make synth-flops` |
 | Unit layout at one port, N = 14, depth 8 | setup and hold >= 0 at both corners, 0 DRC | not reached: `mto_servo` (22,303 cells) passed global route with no setup or hold violation and was stopped in detailed route; the other units not run | `make layout UNIT=<unit>`, `make layout-report` |
 | CI wall time, 8 cores | 45 min | 32 min on six cores (`taskset -c 2-7`), commit 5066846, empty HOME; all 46 test targets, 33 mutant rows (the 14 rows killed since were not in it), 3 proofs, 3 crossing checks and 2,547 pcap frames passing | `.ci/run` |
@@ -167,5 +167,5 @@ Tests listed in `dv/tests/known_fail.txt` are expected to fail, and
 | Open mutants | M43 (an editor flag reset high), M50 (a servo slew register reset value) and M51 (the two saturation values of the servo's saturating adder swapped) survived their unit tests and have neither a new test nor a proof. Their result stays empty, so `make mutants` leaves them out until they have one (`MUTANT_ARGS=--pending` runs them). M51 shows that `tb_servo` never drives that adder into saturation. |
 | TOD proofs | The proof of the TOD advance (`tod`) times out at its 1,800 s limit at depth 10, its planted fault passed the base case, and the proof of the TOD delay line (`tod_delay`) has not finished. The advance is checked in simulation by the bound assertion `a_advance`. The one-step editor proof takes the edited lanes from the editor itself, and "only data octets are edited" is not proved. |
 | Crossing check | `make cdc` works on word-level cells, so a crossing into one bit of an arithmetic cell is listed for every bit it drives. Data input ports are not tied to a clock, because Yosys does not read the SDC, so only reset inputs count as sources. Whether the bounded delays hold is left to timing. |
-| Coverage | `make coverage` has still not run as a whole. Nine unit testbenches and 2 of the 35 CI tests were measured one at a time, with `tb_ddmtd` as its `+short` subset. `tb_exchm`, `tb_servo_smoke`, the other CI tests and the `P4_N10_D16` and `P4_N14_D16` builds have no coverage data. Eleven branches and three lines of `mto_ddmtd*`, `mto_servo*` and `mto_tod*` are not reached, most of them counters held at their maximum, and the `cg_ddmtd_fall` bin of a clamped first-quarter item is not hit. |
+| Coverage | `make coverage` has still not run as a whole. Ten unit testbenches and 5 of the 35 CI tests were measured one at a time, with `tb_ddmtd` as its `+short` subset. `tb_servo_smoke`, the other CI tests and the `P4_N10_D16` and `P4_N14_D16` builds have no coverage data. Eleven branches and three lines of `mto_ddmtd*`, `mto_servo*` and `mto_tod*` are not reached, most of them counters held at their maximum, and the `cg_ddmtd_fall` bin of a clamped first-quarter item is not hit. |
 | RTL review items left open | The valid-qualified TOD commands of `mto_servo` (`slew_valid`, `align_valid`, `trim_valid` and their data) still lack the `m_` bus prefix. Four paths put a wide compare or negation in front of a wide add in one cycle and are not pipelined. Synthesized alone and timed without wires, the `mto_ddmtd_merge` seconds carry has 1,316.5 ps of slack, the `mto_tod_pulse` half carry 1,731.0 ps and the tracker's two chained adds 892.7 ps, and the servo clamps sit in a unit whose worst path had 634.3 ps in the last whole-design synthesis. None of these margins has been seen after layout. |
