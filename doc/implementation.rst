@@ -419,8 +419,10 @@ is constrained with the other side's share plus W as its external delay.
 Port class                               Sender share  Receiver      External delay,
                                                        share         output / input
 =======================================  ============  ============  ====================
-``cfg_*``, from a configuration flop     512 ps (T/5)  1792 ps       2048 ps / 768 ps
-of ``mto_regs``
+Driven straight from a flop: ``cfg_*``   512 ps (T/5)  1792 ps       2048 ps / 768 ps
+of ``mto_regs``, and the TOD commands
+(slew, align, trim, step and pending
+step) of ``mto_servo`` and ``mto_regs``
 Every other port between units           1152 ps       1152 ps       1408 ps / 1408 ps
 Wired straight to a block port           as the block  as the block  640 ps (T/4)
 =======================================  ============  ============  ====================
@@ -430,9 +432,11 @@ must not change earlier, so the minimum output delay between units is
 -50 ps. A port wired straight to a block port keeps the block's minimum
 delays (50 ps in, 0 ps out). A port that goes both to a block port and to
 another unit, such as ``tod_sec``, takes the budget between units, which is
-the tighter of the two. Because every sender of a ``cfg_*`` port is checked
-against its short share in the ``mto_regs`` run, the uneven split is
-verified on both sides.
+the tighter of the two. Because every sender of a flop port is checked
+against its short share in its own run, the uneven split is verified on
+both sides. The TOD commands joined this class when the ``mto_tod`` layout
+showed the 64-bit remainder add behind ``s_slew_add`` needing about
+1,560 ps at the slow corner, more than the even share.
 
 Every external delay is referred to the clock arrival at one flop of the
 unit in the port's domain (``set_input_delay -reference_pin``), the first
