@@ -45,6 +45,12 @@
 // Wire timestamp {sec 48, ns 32}
 `define MTO_WTS_W 80
 
+// PTP portIdentity {clockIdentity 64, portNumber 16}
+`define MTO_PID_W 80
+
+// Exchange counter increments, one bit per XCNT slot
+`define MTO_XCNT_W 10
+
 // Generation tag
 `define MTO_GEN_W 8
 

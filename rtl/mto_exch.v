@@ -9,7 +9,7 @@ module mto_exch #(
     input  wire                            rst,
     input  wire [                     2:0] cfg_ref_port,
     input  wire [                     7:0] cfg_domain,
-    input  wire [                    79:0] cfg_master_id,
+    input  wire [          `MTO_PID_W-1:0] cfg_master_id,
     input  wire [                    63:0] cfg_own_clock_id,
     input  wire [        32*NUM_PORTS-1:0] cfg_asym,
     input  wire [                    31:0] cfg_dly_gate,
@@ -19,7 +19,7 @@ module mto_exch #(
     input  wire [          `MTO_GEN_W-1:0] cfg_gen,
     input  wire                            cfg_cand_en,
     input  wire [                     2:0] cfg_cand_port,
-    input  wire [                    79:0] cfg_cand_master_id,
+    input  wire [          `MTO_PID_W-1:0] cfg_cand_master_id,
     input  wire [                    15:0] cfg_exch_timeout,
     input  wire [        32*NUM_PORTS-1:0] cfg_rx_lat,
     input  wire [        32*NUM_PORTS-1:0] cfg_tx_lat,
@@ -32,24 +32,25 @@ module mto_exch #(
     input  wire [`MTO_TXR_W*NUM_PORTS-1:0] s_tx_rec,
     output wire                            m_ofs_valid,
     output wire [          `MTO_OFS_W-1:0] m_ofs,
-    output wire [                    63:0] sts_ofs,
+    output wire [          `MTO_OFS_W-1:0] sts_ofs,
     output wire [                    31:0] sts_mpd,
     output wire                            sts_ofs_big,
     output wire [                    31:0] sts_big_sec,
     output wire [                    31:0] sts_big_ns,
-    output wire [                     9:0] cnt_inc,
+    output wire [         `MTO_XCNT_W-1:0] cnt_inc,
     output wire                            m_cand_ofs_valid,
     output wire                            sts_cand_valid,
-    output wire [                    63:0] sts_cand_ofs,
+    output wire [          `MTO_OFS_W-1:0] sts_cand_ofs,
     output wire [                    31:0] sts_cand_mpd,
     output wire                            sts_ref_valid,
-    output wire [                     9:0] cand_cnt_inc
+    output wire [         `MTO_XCNT_W-1:0] cand_cnt_inc
 );
 
   localparam GEN_W = `MTO_GEN_W;
   localparam TS_W = `MTO_TS_W;
   localparam WTS_W = `MTO_WTS_W;
   localparam PSTEP_W = `MTO_PSTEP_W;
+  localparam PID_W = `MTO_PID_W;
   localparam CHAN_REF = 1'b0;
   localparam CHAN_CAND = 1'b1;
 
@@ -64,11 +65,11 @@ module mto_exch #(
   reg  [GEN_W-1:0] gen_reg;
   reg  [      2:0] ref_port_reg;
   reg  [      7:0] domain_reg;
-  reg  [     79:0] master_id_reg;
+  reg  [PID_W-1:0] master_id_reg;
   reg  [     63:0] own_clock_id_reg;
   reg  [      2:0] cand_port_reg;
   reg              cand_en_reg;
-  reg  [     79:0] cand_master_id_reg;
+  reg  [PID_W-1:0] cand_master_id_reg;
   reg              epoch_reg;
 
   always @(posedge clk) begin
@@ -76,11 +77,11 @@ module mto_exch #(
       gen_reg            <= {GEN_W{1'b0}};
       ref_port_reg       <= 3'd0;
       domain_reg         <= 8'd0;
-      master_id_reg      <= 80'd0;
+      master_id_reg      <= {PID_W{1'b0}};
       own_clock_id_reg   <= 64'd0;
       cand_port_reg      <= 3'd0;
       cand_en_reg        <= 1'b0;
-      cand_master_id_reg <= 80'd0;
+      cand_master_id_reg <= {PID_W{1'b0}};
       epoch_reg          <= 1'b0;
     end else begin
       gen_reg            <= cfg_gen;

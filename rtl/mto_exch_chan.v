@@ -50,13 +50,13 @@ module mto_exch_chan #(
     input  wire [            63:0] s_diff_x,
     output wire                    m_ofs_valid,
     output wire [  `MTO_OFS_W-1:0] m_ofs,
-    output wire [            63:0] sts_ofs,
+    output wire [  `MTO_OFS_W-1:0] sts_ofs,
     output wire [            31:0] sts_mpd,
     output wire                    sts_ofs_big,
     output wire [            31:0] sts_big_sec,
     output wire [            31:0] sts_big_ns,
     output wire                    sts_valid,
-    output wire [             9:0] cnt_inc
+    output wire [ `MTO_XCNT_W-1:0] cnt_inc
 );
 
   localparam TS_W = `MTO_TS_W;
@@ -351,8 +351,8 @@ module mto_exch_chan #(
       .clear           (clear),
       .reseed          (reseed),
       .ms_drop         (step_reg[STEP_MS_DROP]),
-      .shift_valid     (step_reg[STEP_SHIFT]),
-      .shift_value     (shift_value),
+      .s_shift_valid   (step_reg[STEP_SHIFT]),
+      .s_shift_value   (shift_value),
       .cfg_asym        (cfg_asym),
       .cfg_dly_gate    (cfg_dly_gate),
       .cfg_ofs_gate    (cfg_ofs_gate),

@@ -1,38 +1,40 @@
 // Marettimo-PTP exchange delay filter and outlier gates
 
+`include "mto_defs.vh"
+
 module mto_exch_gate (
-    input  wire        clk,
-    input  wire        rst,
-    input  wire        clear,
-    input  wire        reseed,
-    input  wire        ms_drop,
-    input  wire        shift_valid,
-    input  wire [63:0] shift_value,
-    input  wire [31:0] cfg_asym,
-    input  wire [31:0] cfg_dly_gate,
-    input  wire [31:0] cfg_ofs_gate,
-    input  wire [ 7:0] cfg_reseed_cnt,
-    input  wire [ 3:0] cfg_dly_filt,
-    input  wire [15:0] cfg_exch_timeout,
-    input  wire        epoch,
-    input  wire        s_valid,
-    input  wire        s_kind,
-    input  wire        s_big,
-    input  wire [63:0] s_x,
-    input  wire [31:0] s_big_sec,
-    input  wire [31:0] s_big_ns,
-    output wire        m_ofs_valid,
-    output wire [63:0] m_ofs,
-    output wire [63:0] sts_ofs,
-    output wire [31:0] sts_mpd,
-    output wire        sts_ofs_big,
-    output wire [31:0] sts_big_sec,
-    output wire [31:0] sts_big_ns,
-    output wire        sts_valid,
-    output wire        dly_outlier,
-    output wire        ofs_outlier,
-    output wire        reseed_inc,
-    output wire        offset_inc
+    input  wire                  clk,
+    input  wire                  rst,
+    input  wire                  clear,
+    input  wire                  reseed,
+    input  wire                  ms_drop,
+    input  wire                  s_shift_valid,
+    input  wire [          63:0] s_shift_value,
+    input  wire [          31:0] cfg_asym,
+    input  wire [          31:0] cfg_dly_gate,
+    input  wire [          31:0] cfg_ofs_gate,
+    input  wire [           7:0] cfg_reseed_cnt,
+    input  wire [           3:0] cfg_dly_filt,
+    input  wire [          15:0] cfg_exch_timeout,
+    input  wire                  epoch,
+    input  wire                  s_valid,
+    input  wire                  s_kind,
+    input  wire                  s_big,
+    input  wire [          63:0] s_x,
+    input  wire [          31:0] s_big_sec,
+    input  wire [          31:0] s_big_ns,
+    output wire                  m_ofs_valid,
+    output wire [`MTO_OFS_W-1:0] m_ofs,
+    output wire [`MTO_OFS_W-1:0] sts_ofs,
+    output wire [          31:0] sts_mpd,
+    output wire                  sts_ofs_big,
+    output wire [          31:0] sts_big_sec,
+    output wire [          31:0] sts_big_ns,
+    output wire                  sts_valid,
+    output wire                  dly_outlier,
+    output wire                  ofs_outlier,
+    output wire                  reseed_inc,
+    output wire                  offset_inc
 );
 
   localparam KIND_SYNC = 1'b0;
@@ -191,29 +193,29 @@ module mto_exch_gate (
   // Seed mpd_f as mpd_f + d, and shift it in an empty slot after a
   // generation change, all through the same adders
   wire [63:0] filt_step = dly_take_seed ? e1_diff_reg[63:0] : d_shifted[63:0];
-  wire [31:0] filt_lo_step = shift_valid ? shift_value[31:0] : filt_step[31:0];
-  wire filt_lo_carry = !shift_valid && !dly_take_seed && d_round;
+  wire [31:0] filt_lo_step = s_shift_valid ? s_shift_value[31:0] : filt_step[31:0];
+  wire filt_lo_carry = !s_shift_valid && !dly_take_seed && d_round;
   wire dly_beyond = (cfg_dly_gate != 32'd0) && beyond_gate(e1_diff_reg, cfg_dly_gate);
 
   mto_exch_outlier u_dly_outlier (
-      .clk         (clk),
-      .rst         (rst),
-      .clear       (clear),
-      .reseed      (reseed),
-      .reseed_cnt  (cfg_reseed_cnt),
-      .sample_valid(e1_delay),
-      .beyond      (dly_beyond),
-      .take_seed   (dly_take_seed),
-      .take_inside (dly_take_filt),
-      .reject      (dly_reject),
-      .restart     (dly_restart)
+      .clk           (clk),
+      .rst           (rst),
+      .clear         (clear),
+      .reseed        (reseed),
+      .reseed_cnt    (cfg_reseed_cnt),
+      .s_sample_valid(e1_delay),
+      .beyond        (dly_beyond),
+      .take_seed     (dly_take_seed),
+      .take_inside   (dly_take_filt),
+      .reject        (dly_reject),
+      .restart       (dly_restart)
   );
 
   // Compare the offset with the prediction, low half
   //
   // A delay sample, a shift and an offset never meet in one stage, so the
   // filter step and the compare share one adder here and one in the next stage.
-  wire        lo_filt = shift_valid || (e1_kind_reg == KIND_DELAY);
+  wire        lo_filt = s_shift_valid || (e1_kind_reg == KIND_DELAY);
   wire [31:0] lo_a = lo_filt ? mpd_f_reg[31:0] : e1_diff_reg[31:0];
   wire [31:0] lo_b = lo_filt ? filt_lo_step : ~pred_reg[31:0];
   wire        lo_carry = lo_filt ? filt_lo_carry : 1'b1;
@@ -252,14 +254,14 @@ module mto_exch_gate (
     if (rst) begin
       e2_shift_reg <= 1'b0;
     end else begin
-      e2_shift_reg <= shift_valid;
+      e2_shift_reg <= s_shift_valid;
     end
     e2_kind_reg   <= e1_kind_reg;
     e2_ofs_lo_reg <= e1_diff_reg[31:0];
     e2_lo_reg     <= lo_sum[31:0];
     e2_carry_reg  <= lo_sum[32];
-    if (shift_valid) begin
-      e2_hi_reg <= shift_value[63:32];
+    if (s_shift_valid) begin
+      e2_hi_reg <= s_shift_value[63:32];
     end else if (e1_kind_reg == KIND_DELAY) begin
       e2_hi_reg <= filt_step[63:32];
     end else begin
@@ -306,17 +308,17 @@ module mto_exch_gate (
   wire ofs_restart;
 
   mto_exch_outlier u_ofs_outlier (
-      .clk         (clk),
-      .rst         (rst),
-      .clear       (clear),
-      .reseed      (reseed),
-      .reseed_cnt  (cfg_reseed_cnt),
-      .sample_valid(e3_valid_reg),
-      .beyond      (ofs_beyond),
-      .take_seed   (ofs_take_seed),
-      .take_inside (ofs_take_inside),
-      .reject      (ofs_reject),
-      .restart     (ofs_restart)
+      .clk           (clk),
+      .rst           (rst),
+      .clear         (clear),
+      .reseed        (reseed),
+      .reseed_cnt    (cfg_reseed_cnt),
+      .s_sample_valid(e3_valid_reg),
+      .beyond        (ofs_beyond),
+      .take_seed     (ofs_take_seed),
+      .take_inside   (ofs_take_inside),
+      .reject        (ofs_reject),
+      .restart       (ofs_restart)
   );
 
   wire        ofs_take = ofs_take_seed || ofs_take_inside;

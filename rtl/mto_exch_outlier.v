@@ -8,7 +8,7 @@ module mto_exch_outlier #(
     input  wire               clear,
     input  wire               reseed,
     input  wire [COUNT_W-1:0] reseed_cnt,
-    input  wire               sample_valid,
+    input  wire               s_sample_valid,
     input  wire               beyond,
     output wire               take_seed,
     output wire               take_inside,
@@ -24,9 +24,9 @@ module mto_exch_outlier #(
   wire [  COUNT_W:0] count_inc = {1'b0, count_reg} + COUNT_ONE;
 
   // Sort the sample
-  assign take_seed   = sample_valid && seed_reg;
-  assign take_inside = sample_valid && !seed_reg && !beyond;
-  assign reject      = sample_valid && !seed_reg && beyond;
+  assign take_seed   = s_sample_valid && seed_reg;
+  assign take_inside = s_sample_valid && !seed_reg && !beyond;
+  assign reject      = s_sample_valid && !seed_reg && beyond;
   assign restart     = reject && (count_inc >= {1'b0, reseed_cnt});
 
   // Seed on the next sample after a reseed or a run of rejects
@@ -39,7 +39,7 @@ module mto_exch_outlier #(
       count_reg <= {COUNT_W{1'b0}};
     end else if (reject) begin
       count_reg <= count_inc[COUNT_W-1:0];
-    end else if (sample_valid) begin
+    end else if (s_sample_valid) begin
       seed_reg  <= 1'b0;
       count_reg <= {COUNT_W{1'b0}};
     end

@@ -271,7 +271,7 @@ bind mto_exch_chan mto_exch_chk u_exch_chk (
     .rst             (rst),
     .clear           (clear),
     .step            (step),
-    .shift_valid     (u_gate.shift_valid),
+    .shift_valid     (u_gate.s_shift_valid),
     .shift_write     (u_gate.e2_shift_reg),
     .dly_write       (u_gate.e2_seed_reg || u_gate.e2_filt_reg),
     .held_old        (held_sync_old_reg),

@@ -2840,6 +2840,74 @@ module tb_exch;
         delta(K_FILT, 1), delta(K_STALE_DRESP, 1), delta(K_EVICT, 1), delta(K_EXPIRE, 1));
   endtask
 
+  // Reset values
+
+  task automatic config_reset_values();
+    cfg_ref_port       = 3'd0;
+    cfg_domain         = 8'd0;
+    cfg_master_id      = '0;
+    cfg_own_clock_id   = '0;
+    cfg_asym           = '0;
+    cfg_dly_gate       = '0;
+    cfg_ofs_gate       = '0;
+    cfg_reseed_cnt     = 8'd4;
+    cfg_dly_filt       = 4'd3;
+    cfg_gen            = 8'd0;
+    cfg_cand_en        = 1'b0;
+    cfg_cand_port      = 3'd0;
+    cfg_cand_master_id = '0;
+    cfg_exch_timeout   = '0;
+    cfg_rx_lat         = '0;
+    cfg_tx_lat         = '0;
+  endtask
+
+  // Leave a core reset with every field at its reset value, so nothing restarts the channels
+  //
+  // A reset of the minimum three cycles that starts while a reference pair
+  // enters the difference pipeline leaves that pair's channel tag in stage 3.
+  // The sweep puts the reset start at every stage the one-step Sync can be in.
+  task automatic case_reset_values();
+    start_case("core reset with every field at its reset value");
+    config_reset_values();
+    wait_cycles(2);
+    drain();
+    for (int len = 3; len <= 4; len++) begin
+      for (int d = 1; d <= 6; d++) begin
+        start_case($sformatf("%0d-cycle reset %0d cycles after a one-step Sync", len, d));
+        put_rx(ref_port(), rec_rx(`MTO_MSG_SYNC, next_sync_seq(0), wts(q_of(120 + d, 0)),
+                                  ts94(q_of(120 + d, 0) + 1484 * NS), 0, 0));
+        wait_cycles(d);
+        rst = 1'b1;
+        wait_cycles(len);
+        rst = 1'b0;
+
+        // Check the outputs without traffic
+        wait_cycles(40);
+        expect_counts("after reset", 0, 0, 0, 0, 0, 0, 0, 0);
+        check(sts_mpd == 0 && sts_ofs == 0 && !sts_ofs_big && !sts_ref_valid, $sformatf(
+              "after reset: sts_mpd %0d, sts_ofs %0d, big %0d, valid %0d", sts_mpd,
+              $signed(sts_ofs), sts_ofs_big, sts_ref_valid));
+
+        // Send a delay pair, which has no ms since the reset
+        delay_pair(q_of(130 + d, 0), 250 * NS, 1000 * NS);
+        drain();
+        check(sts_mpd == 0, $sformatf("delay pair after reset: sts_mpd %0d, expected 0", sts_mpd));
+
+        // Seed the filter and take one offset
+        sync_pair(q_of(140 + d, 0), 250 * NS, 1234 * NS);
+        delay_pair(q_of(140 + d, 100000000), 250 * NS, 1234 * NS);
+        drain();
+        check(sts_mpd == 32'(1234 * 65536), $sformatf(
+              "seed after reset: sts_mpd %0d, expected 1234 ns", sts_mpd));
+        sync_pair(q_of(140 + d, 200000000), 250 * NS, 1234 * NS);
+        drain();
+        expect_counts("traffic after reset", 0, 0, 0, 0, 0, 0, 0, 1);
+        check(new_offsets() == 1 && last_ofs() == 250 * NS, $sformatf(
+              "traffic after reset: %0d offsets, last %0d", new_offsets(), last_ofs()));
+      end
+    end
+  endtask
+
   initial begin
     void'($urandom(32'd20261220));
     $display("tb_exch: start");
@@ -2878,6 +2946,7 @@ module tb_exch;
     case_record_before_restart();
     case_ofs_age();
     case_cand_on_ref();
+    case_reset_values();
     drain();
     check(model_checks > 1000, $sformatf("model compared %0d active cycles", model_checks));
     $display("tb_exch: model compared %0d active cycles", model_checks);
