@@ -817,7 +817,11 @@ Target                 What it checks
                        the epoch cycle, and returning with the next offset.
                        A candidate on the reference port pairs a second
                        master there while the reference channel keeps its
-                       own.
+                       own. A core reset of three or four cycles behind a
+                       one-step Sync, left with every configuration input
+                       at its reset value, must show no count, offset or
+                       delay, and the exchanges after it must match the
+                       model.
 ``unit-exchm``         Random record streams with the same faults, random
                        commits with latency and identity changes, compared
                        every cycle with the reference model (335 checks, 24
@@ -1849,6 +1853,9 @@ Row    Line                            Disposition
 M01    ``mto_servo.v`` 184             Gone (the line left the servo)
 M02    ``mto_exch_diff.v`` 76          Killed by the ``tb_exch`` case with
                                        nanoseconds fields above 2^31
+M04    ``mto_exch_diff.v`` 165         Killed by the ``tb_exch`` case that
+                                       leaves a three-cycle reset with every
+                                       field at its reset value
 M06    ``mto_ddmtd_tracker.v`` 200     Equivalent, proved with PDR
 M12    ``mto_exch_diff.v`` 54          Gone (the line left the difference
                                        pipeline)
@@ -1890,12 +1897,28 @@ M56    ``mto_regs_decode.v`` 253       control  Killed by the ``a_rx_pop_not_emp
 M57    ``mto_regs.v`` 351              control  Killed by the ``a_step_with_commit`` assertion
 =====  ==============================  =======  ====================================
 
-Of the 48 live rows, 38 are killed, 5 proved equivalent and 1 waived. M04
-survived ``tb_exch`` once the difference pipeline was shared, because its
-stages are now cleared by reset alone and every case restarts both channels
-in the first cycle after reset, which drops the false entry. Its result
-stays empty until a case starts from the reset values of every identity
-field. M43,
+Of the 48 live rows, 39 are killed, 5 proved equivalent and 1 waived.
+
+M04 makes stage 3 of the shared difference pipeline valid during reset.
+That stage leaves reset holding what the arbiter offered three cycles before
+the end of the reset. After a reset of four or more cycles this is the idle
+output of a reset cycle, tagged for the candidate, and the candidate channel
+always restarts in the first cycle after reset (it is either disabled or
+newly enabled), so the entry is dropped. A reset of exactly three cycles, the
+minimum that the interface allows, that begins while the reference channel
+offers a pair keeps that pair with its reference tag. The false entry then
+reaches the reference gate unless the reference channel restarts in that
+cycle, which it did in every earlier ``tb_exch`` case. The case "core reset
+with every field at its reset value" resets the core for three and for four
+cycles at six points behind a one-step Sync and leaves reset with every
+configuration input at its register reset value. A delay pair after the
+reset must leave ``sts_mpd`` at zero, because no Sync has arrived since the
+reset. On the mutant the dropped Sync supplies its ``ms`` of 1,484 ns, and
+``sts_mpd`` shows 1,117 ns in the three-cycle reset two cycles after the
+Sync, so the row is killed.
+
+M09 and M35 moved two lines down when ``mto_exch_gate.v`` came to include the
+shared definitions, and both are still killed. M43,
 M50 and M51 survived their unit tests and have neither a new test nor a
 proof, so their ``result`` stays empty and ``make mutants`` leaves them out
 until they have one. M51 swaps the two saturation values of the servo's
