@@ -135,7 +135,7 @@ with 68 of 68 records per port and direction.
 | Exchange faults from the master (ten kinds) | counted, interrupt raised, lock held | every count and interrupt as the model expects, TOD peak 6.0 ps, FFW steps at most 0.34 of the limit | `top-exch_faults_2step` |
 | Delay_Reqs at more than twice the round-trip rate, answers late and lost | lock held, table counts as the model | 135 Delay_Reqs, 11 evictions and 1 expiry as expected, lock and alignment held | `top-dreq_rate_2step` |
 | Pending step exports and drain, exact against a model | exact | 719,980 checks, 0 failed | `unit-tod` |
-| Delay_Req table, offset age and candidate channel against the reference model | bit-exact | 13,755 directed checks; 335 checks on 24 random streams of 100,000 cycles (L), of which CI runs 4 streams and 295 checks | `unit-exch`, `unit-exchm` |
+| Delay_Req table, offset age and candidate channel against the reference model | bit-exact | 13,755 directed checks on commit 11fe854; 335 checks on 24 random streams of 100,000 cycles (L), of which CI runs 4 streams and 295 checks | `unit-exch`, `unit-exchm` |
 | Cells, default build (4 ports, N = 14, depth 16) (S) | | 452,024 cells, 66,459 um2 | `make synth` |
 | Worst setup slack at the slow corner: clk / hclk / rx_clk (S) | >= 0 | +634.3 ps / +63.6 ps / +51.6 ps | `make synth` |
 | Mutants: killed / proved equivalent / waived, of the 48 live rows | at most 2 waived | 39 / 5 / 1, with 3 survivors of the fourth draw (M43, M50, M51) still open and 9 rows gone, the exchange rows run again on commit 2106eb4 and M04, M09 and M35 on commit 11fe854 | `make mutants` |
