@@ -2035,8 +2035,8 @@ Left CI                Now run by        Result of the full run
 full                                     37.6 ms simulated, on commit 179a1fd
                                          (16.0 min of CPU time)
 ``unit-exchm`` in      ``make long``     ``tb_exchm: 335 passed, 0 failed`` over
-full                                     24 random streams, on commit 75b5cdc
-                                         (7.3 min of CPU time)
+full                                     24 random streams, on commit 11fe854
+                                         (6.8 min of CPU time)
 Crossing check of      ``make cdc-all``  Passed, 0 crossings of kind ``other``, on
 ``P1_N10_D8`` and      in ``make long``  commit e7f2e65 (1.2 and 10.6 min of CPU
 ``P8_N16_D64``                           time)

@@ -101,7 +101,7 @@ status is set. CI runs every `top-*` and `unit-*` target of the table that is
 not a `make long` run as a pass or fail check, and the figures of those rows
 come from the CI run of commit 5066846. The `make long` runs (marked L) ran to
 their end on commits 7f2f3f0 to cb2e27f, except the full `unit-exchm` run,
-which ran on commit 75b5cdc. The RTL changes after cb2e27f were not run in
+which ran again on commit 11fe854. The RTL changes after cb2e27f were not run in
 `make long` apart from that unit run. They move the address decode and the
 outlier gates into modules of their own, add resets to idle control flops,
 rename valid-qualified ports and name literal widths (each proved equivalent
