@@ -76,7 +76,7 @@ checkers are SystemVerilog.
 | `make top-<test>` | one closed-loop test from `dv/tests/ci_tests.txt` or `dv/tests/long_tests.txt` |
 | `make regs` | regenerates the register files from `doc/registers.csv` |
 | `make pcap-check` | writes the one-step frames of `unit-txts` to a pcap file and compares tshark's decode with the model |
-| `make mutants` | runs every mutant of `dv/mutants/mutants.csv` that has a result (46 live rows) on copies under `build/mutants`; `MUTANT_ARGS=--pending` adds the rows not yet run |
+| `make mutants` | runs every mutant of `dv/mutants/mutants.csv` that has a result (47 live rows) on copies under `build/mutants`; `MUTANT_ARGS=--pending` adds the rows not yet run |
 | `make long` | parameter-range and resolution runs of `dv/tests/long_tests.txt`, the full runs of the units in `dv/tests/unit_subsets.txt` and `make cdc-all`, outside CI |
 | `make coverage` | line, branch, toggle and covergroup coverage of the unit benches and CI tests, with a summary per unit, outside CI |
 | `make synth` | ORFS synthesis for ASAP7 with the units kept as hierarchy, and OpenSTA timing at both corners, outside CI |
@@ -101,7 +101,7 @@ status is set. CI runs every `top-*` and `unit-*` target of the table that is
 not a `make long` run as a pass or fail check, and the figures of those rows
 come from the CI run of commit 5066846. The `make long` runs (marked L) ran to
 their end on commits 7f2f3f0 to cb2e27f, except the full `unit-exchm` run,
-which ran on commit 75b5cdc. The RTL changes after cb2e27f were not run in
+which ran again on commit 11fe854. The RTL changes after cb2e27f were not run in
 `make long` apart from that unit run. They move the address decode and the
 outlier gates into modules of their own, add resets to idle control flops,
 rename valid-qualified ports and name literal widths (each proved equivalent
@@ -135,10 +135,10 @@ with 68 of 68 records per port and direction.
 | Exchange faults from the master (ten kinds) | counted, interrupt raised, lock held | every count and interrupt as the model expects, TOD peak 6.0 ps, FFW steps at most 0.34 of the limit | `top-exch_faults_2step` |
 | Delay_Reqs at more than twice the round-trip rate, answers late and lost | lock held, table counts as the model | 135 Delay_Reqs, 11 evictions and 1 expiry as expected, lock and alignment held | `top-dreq_rate_2step` |
 | Pending step exports and drain, exact against a model | exact | 719,980 checks, 0 failed | `unit-tod` |
-| Delay_Req table, offset age and candidate channel against the reference model | bit-exact | 13,455 directed checks; 335 checks on 24 random streams of 100,000 cycles (L), of which CI runs 4 streams and 295 checks | `unit-exch`, `unit-exchm` |
+| Delay_Req table, offset age and candidate channel against the reference model | bit-exact | 13,755 directed checks on commit 11fe854; 335 checks on 24 random streams of 100,000 cycles (L), of which CI runs 4 streams and 295 checks | `unit-exch`, `unit-exchm` |
 | Cells, default build (4 ports, N = 14, depth 16) (S) | | 452,024 cells, 66,459 um2 | `make synth` |
 | Worst setup slack at the slow corner: clk / hclk / rx_clk (S) | >= 0 | +634.3 ps / +63.6 ps / +51.6 ps | `make synth` |
-| Mutants: killed / proved equivalent / waived, of the 48 live rows | at most 2 waived | 40 / 5 / 1, with M04 and M43 still open and 9 rows gone; the exchange rows were run again on commit 2106eb4, and M50 and M51 were killed on commit f7d1a82 (`scripts/mutants.py run M50 M51`) | `make mutants` |
+| Mutants: killed / proved equivalent / waived, of the 48 live rows | at most 2 waived | 41 / 5 / 1, with M43 still open and 9 rows gone; the exchange rows were run again on commit 2106eb4 and M04, M09 and M35 on commit 11fe854, and M50 and M51 were killed on commit f7d1a82 (`scripts/mutants.py run`) | `make mutants` |
 | Proofs by induction: record FIFO conservation and order, word synchronizer, active bank snapshot and APB completion, TOD advance, TOD delay line and slew share bound | pass, each planted fault caught | all pass; every planted fault caught, those of the register block only by the induction step | `make formal-ci` |
 | Proofs by induction: async FIFO, one-step editor pass-through and edited octets | pass | both pass | `make formal` |
 | Clock-domain crossings, three shipped builds | none outside a synchronizer or a named bounded crossing | 0 unlisted, and the same 67 crossing ends in each build once the port index is left out; a planted raw-pointer compare is caught | `make cdc-all` (CI runs `make cdc` on the default build) |
@@ -169,9 +169,9 @@ Tests listed in `dv/tests/known_fail.txt` are expected to fail, and
 | Size | The last synthesis gave 452,024 cells for the default build, far above the 40,000-cell guidance for one layout run. At one port the flow's synthesis gave 29,142 cells for `mto_exch` (47,166 before its channels shared one difference pipeline, see `doc/implementation.rst`), 22,303 for `mto_servo` and 13,846 for `mto_ddmtd`. |
 | Layout | `mto_ddmtd` and `mto_tod` are signed off. `mto_rxts`, `mto_txts`, `mto_regs`, `mto_servo` and `mto_exch` have not completed a run. The top-level glue, the wires between units and the top-level clock tree are covered only by the port budgets, and the bounds of the Gray copies and samplers do not include the top-level clock tree. |
 | `make synth` with the unit hierarchy | The target now keeps the units as hierarchy and prints a table per unit, and its SDC and timing script find pins through the unit boundaries. It has not completed a run since that change, so there is no per-unit cell and area table yet (`make synth-flops` gives flop bits per unit). |
-| Open mutants | M04 (the reset value of stage 3 of the shared difference pipeline) survived `tb_exch` on commit 2106eb4. Every testbench case starts with a configuration that restarts both channels in the first cycle after reset, which drops the false entry, so a case with the reset values in every identity field is needed. M43 (the open flag of the one-step editor reset high) survives `tb_txts`, including its resets inside an edited Sync, and has no proof. The flag closes in the first cycle after reset, because the edit stage then holds the Idle word of the reset. An eqy proof must know that word, and a trial with it unmatched left the CRC flags, the FCS lane line and the edit and fix selects to PDR, which was not completed. Their results stay empty, so `make mutants` leaves them out (`MUTANT_ARGS=--pending` runs it). |
+| Open mutant | M43 (the open flag of the one-step editor reset high) survives `tb_txts`, including its resets inside an edited Sync, and has no proof. The flag closes in the first cycle after reset, because the edit stage then holds the Idle word of the reset. An eqy proof must know that word, and a trial with it unmatched left the CRC flags, the FCS lane line and the edit and fix selects to PDR, which was not completed. Its result stays empty, so `make mutants` leaves it out (`MUTANT_ARGS=--pending` runs it). |
 | Reference status at a disabling switchover | A commit that clears `servo_en` and hands over to a new `REF_PORT` while the servo is in PLL is no switchover by the specification, so its update must judge the old port. In the one case seen, the old port had `in_range` low and the new port was usable, and the RTL reported `sts_ref_ok` 1 for that epoch against 0 from the model. `tb_servo` found it when the saturation cases ran before the random runs and shifted the stream of random seed 1. The cases now run after them, so `unit-servo` passes, and no directed case holds this yet. |
 | One-step editor proof | `txts_edit` proves which octets the editor can change, with the allowed octets derived from the parser's outputs, but not the values written into them, which only `make unit-txts` and `make pcap-check` check. It assumes the parser's output contract, which the bound checker asserts in simulation but no proof covers. |
 | Crossing check | `make cdc` works on word-level cells, so a crossing into one bit of an arithmetic cell is listed for every bit it drives. Data input ports are not tied to a clock, because Yosys does not read the SDC, so only reset inputs count as sources. Whether the bounded delays hold is left to timing. |
 | Coverage | `make coverage` has still not run as a whole. Ten unit testbenches and 5 of the 35 CI tests were measured one at a time, with `tb_ddmtd` as its `+short` subset. `tb_servo_smoke`, the other CI tests and the `P4_N10_D16` and `P4_N14_D16` builds have no coverage data. Eleven branches and three lines of `mto_ddmtd*`, `mto_servo*` and `mto_tod*` are not reached, most of them counters held at their maximum, and the `cg_ddmtd_fall` bin of a clamped first-quarter item is not hit. |
-| RTL review items left open | In the exchange unit the inputs `shift_valid` and `shift_value` of `mto_exch_gate` and `sample_valid` of `mto_exch_outlier` still lack the `s_` bus prefix, and the offset, identity and counter ports of the `mto_exch*` modules still have literal widths. Four paths put a wide compare or negation in front of a wide add in one cycle and are not pipelined. Synthesized alone and timed without wires, the `mto_ddmtd_merge` seconds carry has 1,316.5 ps of slack, the `mto_tod_pulse` half carry 1,731.0 ps and the tracker's two chained adds 892.7 ps, and the servo clamps sit in a unit whose worst path had 634.3 ps in the last whole-design synthesis. None of these margins has been seen after layout. |
+| RTL review items left open | Four paths put a wide compare or negation in front of a wide add in one cycle and are not pipelined. Synthesized alone and timed without wires, the `mto_ddmtd_merge` seconds carry has 1,316.5 ps of slack, the `mto_tod_pulse` half carry 1,731.0 ps and the tracker's two chained adds 892.7 ps, and the servo clamps sit in a unit whose worst path had 634.3 ps in the last whole-design synthesis. None of these margins has been seen after layout. |
