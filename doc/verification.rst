@@ -2582,10 +2582,9 @@ Results
 The table gives the last run of each proof on this machine while it was
 shared with other jobs, so wall times are long against CPU times. The three
 TOD rows come from ``dv/formal/run.sh`` on commit 1bf27cc. The ``txts_edit``
-row comes from its prove task run on its own with sby on commit 5992190,
-while other jobs shared its core, and its planted fault ``edit_header_octet``
-was run the same way on a copy of the RTL. The cover task and ``edit_leak``
-were not run on that commit. The prove and cover figures are wall and CPU seconds.
+row comes from ``dv/formal/run.sh build txts_edit`` on commit d883575, with
+its prove and cover tasks and both planted faults. The prove and cover
+figures are wall and CPU seconds.
 ``make formal-ci`` runs the proofs marked CI, each under three minutes of CPU,
 and ``make formal`` runs all of them.
 
@@ -2605,10 +2604,11 @@ Proof           Engine    Depth  Prove         Prove (s)       Cover (s)    Plan
                                                                             both in the induction
 ``async_fifo``  abc pdr   none   PASS          553.8 / 365.7   40.5 / 25.9  ``fifo_binary_pointer``   no
                                                                             (``a_wgray_step``)
-``txts_edit``   bitwuzla  16     PASS          653.0 / 164.0   not run      ``edit_header_octet``     no
-                                                                            (``a_edit_allowed``), in
+``txts_edit``   bitwuzla  16     PASS          763.2 / 168.9   833.1 /      ``edit_header_octet``     no
+                                                               365.4        (``a_edit_allowed``), in
                                                                             the induction,
-                                                                            ``edit_leak`` not run
+                                                                            ``edit_leak``
+                                                                            (``a_octet``)
 ``tod``         yices     10     PASS          138.3 / 34.8    25.3 / 7.7   ``tod_lost_carry``        yes
                                                                             (``a_lead_ns``),
                                                                             ``tod_lost_second``
