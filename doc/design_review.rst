@@ -117,9 +117,9 @@ First review
      - The macro count follows the record width, and layout runs at a reduced
        size.
      - Layout is run unit by unit (``make layout UNIT=<unit>``), and
-       ``make layout-report`` tabulates the runs. ``mto_ddmtd`` and
-       ``mto_tod`` are signed off. The other five units have not completed
-       a run, so this stays open.
+       ``make layout-report`` tabulates the runs. ``mto_ddmtd``,
+       ``mto_tod`` and ``mto_regs`` are signed off. The other four units
+       have not completed a run, so this stays open.
 
 Second review
 -------------

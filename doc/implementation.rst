@@ -505,11 +505,11 @@ Layout results
 ~~~~~~~~~~~~~~
 
 The table below is the output of ``make layout-report``. The flow ran on
-the commit in the second column. ``mto_tod`` was laid out before its TOD
-command ports were declared flop ports (see Port budget) and before its
-ports were renamed, so its sign-off timing was run again on the routed
-design with the constraints of commit ``3314064`` (``make layout-sta
-UNIT=mto_tod RETIME=1``), which the column gives in parentheses. The rename
+the commit in the second column. ``mto_tod`` and ``mto_regs`` were laid out
+before the TOD command ports were declared flop ports (see Port budget) and
+before the ports were renamed, so their sign-off timing was run again on the
+routed design with the constraints of commit ``3314064`` (``make layout-sta
+UNIT=<unit> RETIME=1``), which the column gives in parentheses. The rename
 was proved equivalent. Under the even split the worst path ran from
 ``slew_add`` through the 64-bit remainder add into ``slew_rem`` and missed
 setup by 427.2 ps at the slow corner.
@@ -521,15 +521,26 @@ setup by 427.2 ps at the slow corner.
                                                                      hclk    58-119     110.6     94.8      67.9     32.9
                                                                      rx_clk  53-99      32.8      178.6     79.4     12.1
    mto_tod    c36ae99 (STA 3314064)  31012  6959   5218.4    41.9    clk     128-243    27.9      620.0     50.0     11.6     n/a       n/a       0         0    0        0     0    0
+   mto_regs   c36ae99 (STA 3314064)  28141  4053   3817.4    42.6    clk     112-212    61.3      427.2     80.0     9.6      n/a       n/a       291       0    0        0     0    0
 
-Both units are signed off. Slacks and insertion delays are in ps. Neither
-run needed a hold buffer. An earlier ``mto_ddmtd`` run, with the external
-delays referred to the ideal clock edge, needed 1,741 hold buffers, and an
-``mto_exch`` run of that kind stopped in clock tree synthesis when hold
-repair reached its buffer limit. The ``mto_ddmtd`` run took 41 minutes on
-four cores of a loaded machine and the ``mto_tod`` run 90 minutes, with
-about 10 GB at the peak of detailed route. ``mto_rxts``, ``mto_txts``,
-``mto_regs``, ``mto_servo`` and ``mto_exch`` have not completed a run.
+The three units are signed off. Slacks and insertion delays are in ps.
+``mto_ddmtd`` and ``mto_tod`` needed no hold buffer. ``mto_regs`` needed
+291, inserted at clock tree synthesis, and its worst hold paths at the fast
+corner end at ``cfg_*`` outputs, whose receivers are promised one
+clock-to-Q after the reference flop's clock. An earlier
+``mto_ddmtd`` run, with the external delays referred to the ideal clock
+edge, needed 1,741 hold buffers, and an ``mto_exch`` run of that kind
+stopped in clock tree synthesis when hold repair reached its buffer limit.
+``mto_regs`` was also laid out before the TOD commands became flop ports, so
+its outputs ``m_step_*`` and ``m_pstep_*`` were timed again with the
+constraints of commit ``3314064`` against the short sender share, with the
+same worst slack. The ``mto_ddmtd`` run took 41 minutes on four cores of a
+loaded machine, ``mto_tod`` 90 minutes with about 10 GB at the peak of
+detailed route, and ``mto_regs`` 85 minutes. ``mto_rxts``, ``mto_txts``,
+``mto_servo`` and ``mto_exch`` have not completed a run. The channels of
+``mto_exch`` now share one difference pipeline, which brings it to 29,142
+cells after the flow's synthesis (see Size for place and route), and it has
+not been laid out since.
 
 What the unit runs do not cover
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
