@@ -2156,69 +2156,31 @@ Crossing check of      ``make cdc-all``  Passed, 0 crossings of kind ``other``, 
 Run times
 ~~~~~~~~~
 
-The figures below come from two runs of commit 5066846 side by side, each in
-a fresh clone with an empty ``HOME``, started together on an otherwise idle
-machine: ``taskset -c 2-7`` (six cores) and ``taskset -c 0,1`` (two cores).
-After the six-core run ended, a mutant run used cores 2 to 7 for about 12
-minutes of the two-core run's tests. Eight cores can only be faster than the
-six-core run. The two-core mutant step had not ended when this table was
-written. The 14 rows that were killed after that commit add about 10 min of
-CPU time to the mutant step.
+The figures below come from two runs, each in a fresh clone with an empty
+``HOME``. The two-core run (``taskset -c 0,1``) ran commit ed85f52 while a
+layout, other builds and, for its last 30 minutes, the six-core run used the
+other cores. The six-core run (``taskset -c 2-7``) ran commit 6bb0298, which
+adds the shared exchange difference pipeline, the editor checker, the killed
+rows M04, M50 and M51 and the new test cases. Eight cores can only be faster
+than six.
 
-=============  ===========  ===========  ==========
-Step           CPU time     Wall,        Wall,
-                            6 cores      2 cores
-=============  ===========  ===========  ==========
-Lint           22 s         22 s         22 s
-Structure      15 s         12 s         12 s
-Crossings      11.9 min     7.5 min      9.0 min
-Proofs         4.4 min      4.3 min      4.3 min
-Tests          77.5 min     13.3 min     40.9 min
-Mutants        30.6 min     6.5 min      not ended
-Capture check  3 s          4 s          not ended
-Whole run                   32 min       about 70 min,
-                                         estimated
-=============  ===========  ===========  ==========
+=============  ============  ===========  ===========
+Step           CPU time,     Wall,        Wall,
+               2-core run    2 cores      6 cores
+=============  ============  ===========  ===========
+Lint           30 s          30 s         33 s
+Structure      21 s          19 s         16 s
+Crossings      3.9 min       3.4 min      2.8 min
+Proofs         9.0 min       9.3 min      8.8 min
+Tests          97.8 min      50.1 min     18.4 min
+Mutants        69.0 min      35.0 min     12.7 min
+Capture check  12 s          12 s         22 s
+Whole run                    96 min       41 min
+=============  ============  ===========  ===========
 
-The tests are bounded on many cores by the three top-level builds (about
-10 min of CPU time each). The crossing check was bounded by the eight-port
-build while ``make cdc`` read the three builds one after the other. The 33
-mutant rows with a result took 30.6 min of CPU time, with two thirds of the
-compiled objects served from the cache.
-
-The three TOD proofs joined ``make formal-ci`` after that commit. Run on their
-own on commit 1bf27cc (``dv/formal/run.sh``, one core), their prove and cover
-tasks and planted faults took 126 s of CPU time, which the proofs step of a
-CI run adds.
-
-The steps that commit 75b5cdc changed were measured on it and on commit
-e7f2e65 (``taskset -c 0,1``, two jobs at a time, the machine shared with
-other jobs). The top-level builds and tests did not change, and they are the
-rest of the 104 min of CPU time that ``make test`` took in an earlier
-two-core CI run.
-
-=======================  =============  ===================================
-Step                     e7f2e65        75b5cdc
-                         (CPU time)     (CPU time)
-=======================  =============  ===================================
-Crossings                15.8 min       4.1 min (default build only)
-Unit benches of tests    46.2 min       21.9 min
-Top-level builds, tests  about 58 min   unchanged
-Mutants, 47 rows         not measured   66.5 min (51.6 min wall)
-Capture check            4.2 s          15.0 s
-=======================  =============  ===================================
-
-The mutant step of commit 75b5cdc reproduced the result of every row (41
-killed, 5 proved equivalent, 1 waived). It was not run in full on commit
-e7f2e65. Four rows run on both commits took 19, 34, 87 and 145 s of CPU
-time at ``-O1`` (M02, M07, M38 and M05) and 31, 88, 67 and 164 s at
-``-O0``, the ``-O0`` run on a more heavily loaded machine. The ``-O0``
-builds therefore save little or nothing for the mutants, whose copies
-recompile only part of a bench, and their slower runs cost some of it back.
-
-From these CPU times the two-core run is estimated at about 81 min: 1 min
-for lint and structure, 6 min for the proofs with the crossing check beside
-them, 40 min for the 80 min of test CPU time and 33 min for the mutants.
+The crossing check runs beside the proofs, so the proofs bound that part of
+the run. The three top-level builds take about 38 min of CPU time. The mutant rows of the register
+block cost the most, because each recompiles most of ``tb_regs``.
 
 Reference model
 ---------------
