@@ -82,7 +82,7 @@ checkers are SystemVerilog.
 | `make synth` | ORFS synthesis for ASAP7 with the units kept as hierarchy, and OpenSTA timing at both corners, outside CI |
 | `make synth-flops` | flop bits per unit from a coarse Yosys run of the default build, outside CI |
 | `make layout UNIT=<unit>` (`make pnr`) | ORFS place and route of one unit at one port, N = 14 and depth 8, then the sign-off timing and checks, outside CI |
-| `make layout-report` | one table over every unit that was laid out |
+| `make layout-report` | one table over every unit that was laid out, with hold buffers and clock insertion delay; `make layout-sta UNIT=<unit> RETIME=1` times a routed unit again under the constraints of the checked-out commit |
 
 `.ci/run` installs tshark and ccache if needed and checks that `make regs`
 leaves the generated register files unchanged. It then runs `make lint` and
