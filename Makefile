@@ -30,7 +30,8 @@ LONG_UNITS := $(shell cat dv/tests/unit_subsets.txt 2>/dev/null | grep -v '^\#' 
 all: lint test elab
 
 # Lint every shipped build
-LINT_PARAMS := "-GNUM_PORTS=4 -GDDMTD_LOG2N=14 -GTS_FIFO_DEPTH=16" \
+DEFAULT_PARAMS := -GNUM_PORTS=4 -GDDMTD_LOG2N=14 -GTS_FIFO_DEPTH=16
+LINT_PARAMS := "$(DEFAULT_PARAMS)" \
                "-GNUM_PORTS=1 -GDDMTD_LOG2N=10 -GTS_FIFO_DEPTH=8" \
                "-GNUM_PORTS=8 -GDDMTD_LOG2N=16 -GTS_FIFO_DEPTH=64"
 
@@ -60,12 +61,13 @@ UNIT_SOURCES := $(wildcard rtl/*.v rtl/*.vh rtl/*.f rtl/common/*.v rtl/common/*.
 # Build these benches at -O0, because at -O1 their compile takes far longer
 # than their run
 UNIT_O0    := exch exchm parser regs rxts servo txts
+unit_opt    = $(if $(filter $(1),$(UNIT_O0)),-CFLAGS -O0)
 
 $(BUILD)/unit_%/sim: $(UNIT_SOURCES)
 	@mkdir -p $(BUILD)/unit_$*
 	@echo "unit-$*: build"
 	@$(TIMED) "unit-$*: built in" --log $(BUILD)/unit_$*/build.log \
-	  $(VERILATOR) $(VFLAGS) $(if $(filter $*,$(UNIT_O0)),-CFLAGS -O0) \
+	  $(VERILATOR) $(VFLAGS) $(call unit_opt,$*) \
 	  --output-groups 0 --top-module tb_$* -Mdir $(BUILD)/unit_$* \
 	  -f $(RTL_F) -f $(DV_F) $$(test -f dv/unit/tb_$*.f && echo -f dv/unit/tb_$*.f) \
 	  dv/unit/tb_$*.sv -o sim \
@@ -140,7 +142,7 @@ formal-ci:
 # Clock domain crossings of the default build, and of every shipped build
 # outside CI. Every build has the same crossings per port.
 cdc:
-	@bash syn/cdc.sh $(BUILD) "-GNUM_PORTS=4 -GDDMTD_LOG2N=14 -GTS_FIFO_DEPTH=16"
+	@bash syn/cdc.sh $(BUILD) "$(DEFAULT_PARAMS)"
 
 cdc-all:
 	@bash syn/cdc.sh $(BUILD) $(LINT_PARAMS)
@@ -163,7 +165,7 @@ coverage:
 $(COV_DIR)/unit_%/sim: dv/unit/tb_%.sv $(SIM_SRCS)
 	@mkdir -p $(@D)
 	@echo "coverage: build unit $*"
-	@$(VERILATOR) $(VFLAGS) $(if $(filter $*,$(UNIT_O0)),-CFLAGS -O0) $(COV_FLAGS) \
+	@$(VERILATOR) $(VFLAGS) $(call unit_opt,$*) $(COV_FLAGS) \
 	  --coverage-toggle --top-module tb_$* -Mdir $(@D) \
 	  -f $(RTL_F) -f $(DV_F) $$(test -f dv/unit/tb_$*.f && echo -f dv/unit/tb_$*.f) \
 	  dv/unit/tb_$*.sv -o sim > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; exit 1; }

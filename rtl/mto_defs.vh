@@ -18,6 +18,7 @@
 `define MTO_MSG_PDELAY_RESP 4'h3
 `define MTO_MSG_FOLLOW_UP 4'h8
 `define MTO_MSG_DELAY_RESP 4'h9
+`define MTO_MSG_PDELAY_RESP_FUP 4'hA
 
 // Encapsulations
 `define MTO_ENC_ETH 2'd0

@@ -94,6 +94,9 @@ module mto_exch_sel #(
   wire rx_is_sync = (rx_type == `MTO_MSG_SYNC);
   wire rx_is_fup = (rx_type == `MTO_MSG_FOLLOW_UP);
   wire rx_is_dresp = (rx_type == `MTO_MSG_DELAY_RESP);
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [15:0] rx_flags = rx_rec[`MTO_PR_FLAGS];
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [GEN_W-1:0] rx_gen = rx_rec[`MTO_RXR_GEN];
   wire [GEN_W-1:0] rx_cfg_gen = rx_rec[`MTO_RXR_CFG_GEN];
   wire rx_pass = (rx_rec[`MTO_PR_DOMAIN] == cfg_domain) && (rx_gen == cfg_gen) &&
@@ -134,7 +137,7 @@ module mto_exch_sel #(
     rx_sync_reg     <= rx_is_sync;
     rx_fup_reg      <= rx_is_fup;
     rx_dresp_reg    <= rx_is_dresp;
-    rx_two_step_reg <= rx_rec[12+`MTO_FLAG_TWO_STEP];
+    rx_two_step_reg <= rx_flags[`MTO_FLAG_TWO_STEP];
     rx_seq_reg      <= rx_rec[`MTO_PR_SEQ_ID];
     rx_corr_reg     <= rx_rec[`MTO_PR_CORR];
     rx_body_reg     <= rx_rec[`MTO_PR_BODY_TS];

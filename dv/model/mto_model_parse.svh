@@ -44,8 +44,7 @@ endfunction
 function automatic int ptp_needed(logic [3:0] msg_type);
   case (msg_type)
     `MTO_MSG_SYNC, `MTO_MSG_DELAY_REQ, `MTO_MSG_PDELAY_REQ, `MTO_MSG_FOLLOW_UP: return 44;
-    // 4'hA is Pdelay_Resp_Follow_Up, which has no define
-    `MTO_MSG_DELAY_RESP, `MTO_MSG_PDELAY_RESP, 4'hA: return 54;
+    `MTO_MSG_DELAY_RESP, `MTO_MSG_PDELAY_RESP, `MTO_MSG_PDELAY_RESP_FUP: return 54;
     default: return 34;
   endcase
 endfunction

@@ -555,7 +555,7 @@ module mto_ptp_parser (
         need_len    = {4'd0, LEN_TS};
         long_enough = len_ts_d3_reg;
       end
-      `MTO_MSG_PDELAY_RESP, `MTO_MSG_DELAY_RESP, 4'hA: begin
+      `MTO_MSG_PDELAY_RESP, `MTO_MSG_DELAY_RESP, `MTO_MSG_PDELAY_RESP_FUP: begin
         need_len    = {4'd0, LEN_PORT};
         long_enough = len_port_d3_reg;
       end
