@@ -64,6 +64,12 @@
 // Pending known step carried with a timestamp, signed, 2^-16 ns
 `define MTO_PSTEP_W 48
 
+// Parse result field widths
+`define MTO_MSG_TYPE_W 4
+`define MTO_DOMAIN_W 8
+`define MTO_CORR_W 64
+`define MTO_SEQ_ID_W 16
+
 // Parse result bundle
 `define MTO_PR_W 350
 `define MTO_PR_MSG_TYPE 3:0

@@ -47,8 +47,17 @@ module mto_rxts #(
   localparam ITEM_RISE_LSB = CNT_W + 1;
   localparam ITEM_FALL_LSB = 1;
 
+  // Kept message fields {req_id, body_ts, seq_id, src_id, corr, two_step, domain, type}
+  localparam MSG_DOMAIN_LSB = `MTO_MSG_TYPE_W;
+  localparam MSG_TWO_STEP = MSG_DOMAIN_LSB + `MTO_DOMAIN_W;
+  localparam MSG_CORR_LSB = MSG_TWO_STEP + 1;
+  localparam MSG_SRC_LSB = MSG_CORR_LSB + `MTO_CORR_W;
+  localparam MSG_SEQ_LSB = MSG_SRC_LSB + `MTO_PID_W;
+  localparam MSG_BODY_LSB = MSG_SEQ_LSB + `MTO_SEQ_ID_W;
+  localparam MSG_REQ_LSB = MSG_BODY_LSB + `MTO_WTS_W;
+  localparam MSG_W = MSG_REQ_LSB + `MTO_PID_W;
+
   // Result of a taken frame {frame, status, event, message fields}
-  localparam MSG_W = 4 + 8 + 1 + 64 + 80 + 16 + `MTO_WTS_W + 80;
   localparam RES_W = TAG_W + `MTO_PST_W + 1 + MSG_W;
   localparam RES_FRAME_LSB = RES_W - TAG_W;
   localparam RES_STATUS_LSB = RES_FRAME_LSB - `MTO_PST_W;
@@ -509,30 +518,19 @@ module mto_rxts #(
   wire                    res_event = res_reg[RES_EVENT];
 
   // Restore the message layout, with zeros in the fields not carried
-  wire [             3:0] res_type;
-  wire [             7:0] res_domain;
-  wire                    res_two_step;
-  wire [            63:0] res_corr;
-  wire [            79:0] res_src;
-  wire [            15:0] res_seq;
-  wire [  `MTO_WTS_W-1:0] res_body;
-  wire [            79:0] res_req;
   reg  [   `MTO_PR_W-1:0] res_msg;
-
-  assign {res_req, res_body, res_seq, res_src, res_corr, res_two_step, res_domain, res_type} =
-      res_reg[MSG_W-1:0];
 
   always @(*) begin
     res_msg = {`MTO_PR_W{1'b0}};
-    res_msg[`MTO_PR_MSG_TYPE] = res_type;
-    res_msg[`MTO_PR_DOMAIN] = res_domain;
-    res_msg[`MTO_PR_CORR] = res_corr;
-    res_msg[`MTO_PR_SRC_ID] = res_src;
-    res_msg[`MTO_PR_SEQ_ID] = res_seq;
-    res_msg[`MTO_PR_BODY_TS] = res_body;
-    res_msg[`MTO_PR_REQ_ID] = res_req;
+    res_msg[`MTO_PR_MSG_TYPE] = res_reg[0+:`MTO_MSG_TYPE_W];
+    res_msg[`MTO_PR_DOMAIN] = res_reg[MSG_DOMAIN_LSB+:`MTO_DOMAIN_W];
+    res_msg[`MTO_PR_CORR] = res_reg[MSG_CORR_LSB+:`MTO_CORR_W];
+    res_msg[`MTO_PR_SRC_ID] = res_reg[MSG_SRC_LSB+:`MTO_PID_W];
+    res_msg[`MTO_PR_SEQ_ID] = res_reg[MSG_SEQ_LSB+:`MTO_SEQ_ID_W];
+    res_msg[`MTO_PR_BODY_TS] = res_reg[MSG_BODY_LSB+:`MTO_WTS_W];
+    res_msg[`MTO_PR_REQ_ID] = res_reg[MSG_REQ_LSB+:`MTO_PID_W];
     res_msg[`MTO_PR_FLAGS] = {
-      {(15 - `MTO_FLAG_TWO_STEP) {1'b0}}, res_two_step, {`MTO_FLAG_TWO_STEP{1'b0}}
+      {(15 - `MTO_FLAG_TWO_STEP) {1'b0}}, res_reg[MSG_TWO_STEP], {`MTO_FLAG_TWO_STEP{1'b0}}
     };
   end
   wire [TAG_W-1:0] tag_diff = res_frame - q_tag_reg[q_rd_reg];
