@@ -123,8 +123,7 @@ module mto_rxts #(
   wire                   event_msg;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [  `MTO_PR_W-1:0] msg;
-  /* verilator lint_on UNUSEDSIGNAL */
-  /* verilator lint_off UNUSEDSIGNAL */
+
   // Outputs the RX path does not need
   wire                   ptp;
   wire                   fcs_ok;
@@ -150,10 +149,6 @@ module mto_rxts #(
       .m_one_step    (one_step),
       .m_one_step_off(one_step_off)
   );
-
-  // Gray core-cycle counters, synchronized in mto_ddmtd
-  wire [CNT_W-1:0] rise_sync = rx_gray_rise;
-  wire [CNT_W-1:0] fall_sync = rx_gray_fall;
 
   // Take an SOF only when both crossings accept writes. A frame that starts
   // in the flush after an RX reset would otherwise lose its item but keep its
@@ -239,7 +234,7 @@ module mto_rxts #(
   reg [TAG_W-1:0] item_frame_reg;
   reg item_lane4_reg;
   wire [ITEM_W-1:0] item_data = {
-    item_frame_reg, gray_to_bin(rise_sync), gray_to_bin(fall_sync), item_lane4_reg
+    item_frame_reg, gray_to_bin(rx_gray_rise), gray_to_bin(rx_gray_fall), item_lane4_reg
   };
 
   always @(posedge rx_clk) begin
