@@ -6,12 +6,8 @@ set results    $layout_dir/results/asap7/$unit/base
 set reports    $layout_dir/reports/asap7/$unit/base
 set lib_dir    $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 set summary    [open $layout_dir/signoff.txt w]
-
-proc say {line} {
-  global summary
-  puts "layout-sta: $line"
-  puts $summary $line
-}
+set sta_prefix layout-sta
+source $::env(MTO_ROOT)/syn/sta_procs.tcl
 
 # Check that a flow output exists
 proc need {file} {
@@ -21,19 +17,7 @@ proc need {file} {
   return $file
 }
 
-# Read the slow and fast corners
-define_corners WC BC
-foreach {corner process} {WC SS BC FF} {
-  puts "layout-sta: read the $corner libraries"
-  foreach name [list AO_RVT_${process}_nldm_211120.lib.gz \
-                     INVBUF_RVT_${process}_nldm_220122.lib.gz \
-                     OA_RVT_${process}_nldm_211120.lib.gz \
-                     SEQ_RVT_${process}_nldm_220123.lib \
-                     SIMPLE_RVT_${process}_nldm_211120.lib.gz] {
-    read_liberty -corner $corner $lib_dir/asap7sc7p5t_$name
-  }
-  read_liberty -corner $corner $lib_dir/fakeregfile_64x64.lib
-}
+read_corners $lib_dir
 
 # Read the routed design and its extracted parasitics
 puts "layout-sta: read $results/6_final.odb"
@@ -78,19 +62,6 @@ say "cells $cells"
 say "flops [llength [all_registers -edge_triggered -cells]]"
 say [format "area %.1f" $area]
 say [format "utilization %.1f" [expr {100.0 * $area / $core_area}]]
-
-# Worst slack of the paths selected by the arguments, in ps
-proc worst {what args} {
-  set path_ends [find_timing_paths {*}$args -group_path_count 1 -endpoint_path_count 1]
-  if {[llength $path_ends] == 0} {
-    error "layout-sta: no timed path for $what"
-  }
-  set slack [expr {1e30}]
-  foreach path_end $path_ends {
-    set slack [expr {min($slack, [$path_end slack] * 1e12)}]
-  }
-  return $slack
-}
 
 # Worst setup and hold slack of every clock at both corners
 set clocks {}

@@ -5,12 +5,8 @@ set netlist   $synth_dir/results/asap7/mto/base/1_2_yosys.v
 set stat_file $synth_dir/reports/asap7/mto/base/synth_stat.txt
 set lib_dir   $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 set summary   [open $synth_dir/sta_summary.txt w]
-
-proc say {line} {
-  global summary
-  puts "sta: $line"
-  puts $summary $line
-}
+set sta_prefix sta
+source syn/sta_procs.tcl
 
 # Take a number from a report or stop
 proc figure {text pattern what} {
@@ -37,19 +33,7 @@ say "cells [figure $stat {\n\s*(\d+)\s+\S+\s+cells\n} cells]"
 say "area [figure $stat {Chip area for top module '\\mto_top': ([0-9.]+)} area] um2"
 say "sequential area [figure $stat {used for sequential elements: ([0-9.]+)} {sequential area}] um2"
 
-# Read the slow and fast corners
-define_corners WC BC
-foreach {corner process} {WC SS BC FF} {
-  puts "sta: read the $corner libraries"
-  foreach name [list AO_RVT_${process}_nldm_211120.lib.gz \
-                     INVBUF_RVT_${process}_nldm_220122.lib.gz \
-                     OA_RVT_${process}_nldm_211120.lib.gz \
-                     SEQ_RVT_${process}_nldm_220123.lib \
-                     SIMPLE_RVT_${process}_nldm_211120.lib.gz] {
-    read_liberty -corner $corner $lib_dir/asap7sc7p5t_$name
-  }
-  read_liberty -corner $corner $lib_dir/fakeregfile_64x64.lib
-}
+read_corners $lib_dir
 
 puts "sta: read $netlist"
 read_verilog $netlist
@@ -68,19 +52,6 @@ foreach port [all_inputs] {
 }
 set_ideal_network $reset_ports
 group_path -name reset -from $reset_ports
-
-# Worst slack of the paths selected by the arguments, in ps
-proc worst {what args} {
-  set path_ends [find_timing_paths {*}$args -group_path_count 1 -endpoint_path_count 1]
-  if {[llength $path_ends] == 0} {
-    error "sta: no timed path for $what"
-  }
-  set slack [expr {1e30}]
-  foreach path_end $path_ends {
-    set slack [expr {min($slack, [$path_end slack] * 1e12)}]
-  }
-  return $slack
-}
 
 # Worst setup slack of every clock at the slow corner
 set groups {}
