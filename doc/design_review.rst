@@ -405,7 +405,7 @@ already name.
        release, and the full CI run took 43 minutes.
      - minor
      - The unused ``slew_rem`` servo input is gone. CI runs the tests and
-       the mutants side by side on every core. The closed-loop testbench
+       then the mutants, each on every core. The closed-loop testbench
        runs each test group, the APB driver and the FIFO service in
        processes of their own, because the simulator inlined every task
        into one C++ function of 210,000 lines that took over 20 minutes to
