@@ -13,6 +13,17 @@ mkdir -p "$out"
 export TMPDIR=/tmp
 rc=0
 
+# Find the register file Liberty of the PDK
+if [ -z "${FLOW_HOME:-}" ]; then
+  echo "cdc: FLOW_HOME is not set, point it at OpenROAD-flow-scripts"
+  exit 1
+fi
+regfile_lib=$FLOW_HOME/platforms/asap7/lib/NLDM/fakeregfile_64x64.lib
+if [ ! -f "$regfile_lib" ]; then
+  echo "cdc: $regfile_lib not found"
+  exit 1
+fi
+
 for params in "$@"; do
   ports=$(echo "$params" | sed -n 's/.*-GNUM_PORTS=\([0-9]*\).*/\1/p')
   tag=$(echo "$params" | sed 's/-G//g; s/NUM_PORTS=/P/; s/DDMTD_LOG2N=/N/; s/TS_FIFO_DEPTH=/D/; s/ /_/g')
@@ -21,7 +32,7 @@ for params in "$@"; do
   # Build the script, one domain section per clock
   script=$out/$tag.ys
   {
-    echo "read_liberty -lib /opt/orfs/flow/platforms/asap7/lib/NLDM/fakeregfile_64x64.lib"
+    echo "read_liberty -lib $regfile_lib"
     echo "read_slang -f rtl/mto.f --top mto_top $(echo "$params" | sed 's/-G/-G /g')"
     echo "script syn/cdc.ys"
     domains="clk:rst hclk:hrst"
