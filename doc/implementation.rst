@@ -366,6 +366,7 @@ File                      Contents
 ``syn/unit.sdc``          Clock periods, port budget and bound procedures
 ``syn/<unit>.sdc``        Clocks, port classes and bounds of the unit
 ``syn/layout_sta.tcl``    Sign-off timing and checks of a routed unit
+``syn/sta_procs.tcl``     Timing procedures shared with ``syn/sta.tcl``
 ``syn/layout_report.py``  The table of ``make layout-report``
 ========================  ==============================================
 
