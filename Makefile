@@ -124,9 +124,13 @@ test:
 	@bash dv/run_tests.sh
 
 # Yosys structural check of the whole design
+REGFILE_LIB := $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeregfile_64x64.lib
+
 elab:
+	@test -f "$(REGFILE_LIB)" || { echo "elab: $(REGFILE_LIB) not found, set FLOW_HOME"; exit 1; }
 	@mkdir -p $(BUILD)/elab
-	@TMPDIR=/tmp yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+	@TMPDIR=/tmp yosys -q -l $(BUILD)/elab/yosys.log \
+	  -p "read_liberty -lib $(REGFILE_LIB)" -p "script syn/elab.ys"
 	@bash syn/elab_check.sh $(BUILD)/elab/yosys.log
 
 # SymbiYosys proofs, with covers and planted faults, and the share CI runs

@@ -1,5 +1,4 @@
 # Structural check of the whole design
-read_liberty -lib /opt/orfs/flow/platforms/asap7/lib/NLDM/fakeregfile_64x64.lib
 read_slang -f rtl/mto.f --top mto_top -G TS_FIFO_DEPTH=64
 hierarchy -check -top mto_top
 proc
