@@ -118,8 +118,8 @@ First review
        size.
      - Layout is run unit by unit (``make layout UNIT=<unit>``), and
        ``make layout-report`` tabulates the runs. ``mto_ddmtd``,
-       ``mto_tod`` and ``mto_regs`` are signed off. The other four units
-       have not completed a run, so this stays open.
+       ``mto_tod``, ``mto_regs`` and ``mto_servo`` are signed off. The other
+       three units have not completed a run, so this stays open.
 
 Second review
 -------------

@@ -277,11 +277,16 @@ carry chain instead of in front of it. In the synthesis of the whole default
 build at commit ``dfea1a1`` the tracker residue was the worst ``clk`` path,
 at 634.3 ps.
 
-The tracker is the first candidate if the ``mto_ddmtd`` layout eats this
-margin. Its residue cannot simply take one more cycle, because the phase it
-subtracts moves by the rate in every cycle and the age compensation counts the
-multiply latency. No layout has been run yet to confirm these margins with
-wires.
+The unit layouts (see Layout results) confirm these margins with wires, so
+none of the four paths is pipelined. In the routed ``mto_ddmtd``, which holds
+the merge and the tracker, the worst ``clk`` setup slack at the slow corner is
+316.5 ps. In the routed ``mto_tod``, which holds ``mto_tod_pulse``, it is
+27.9 ps on the slew remainder path, so the pulse half carry has at least that.
+In the routed ``mto_servo`` the clamps are the worst paths of the unit. The
+FFW clamp runs from the ``cfg_ffw_max`` input through the limit compare into
+``ffw_lim_reg`` with 59.7 ps of slack, and the trim clamp into
+``trim_new_reg`` has 62.2 ps, both behind the 768 ps input delay that the
+budget gives a ``cfg_*`` port.
 
 Size for place and route
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -523,9 +528,10 @@ setup by 427.2 ps at the slow corner.
                                                                      rx_clk  53-99      32.8      178.6     79.4     12.1
    mto_tod    c36ae99 (STA 3314064)  31012  6959   5218.4    41.9    clk     128-243    27.9      620.0     50.0     11.6     n/a       n/a       0         0    0        0     0    0
    mto_regs   c36ae99 (STA 3314064)  28141  4053   3817.4    42.6    clk     112-212    61.3      427.2     80.0     9.6      n/a       n/a       291       0    0        0     0    0
+   mto_servo  7ce29ac                22250  3529   3279.4    41.3    clk     105-196    59.7      392.6     57.1     12.8     n/a       n/a       0         0    0        0     0    0
 
-The three units are signed off. Slacks and insertion delays are in ps.
-``mto_ddmtd`` and ``mto_tod`` needed no hold buffer. ``mto_regs`` needed
+The four units are signed off. Slacks and insertion delays are in ps.
+``mto_ddmtd``, ``mto_tod`` and ``mto_servo`` needed no hold buffer. ``mto_regs`` needed
 291, inserted at clock tree synthesis, and its worst hold paths at the fast
 corner end at ``cfg_*`` outputs, whose receivers are promised one
 clock-to-Q after the reference flop's clock. An earlier
@@ -537,8 +543,11 @@ its outputs ``m_step_*`` and ``m_pstep_*`` were timed again with the
 constraints of commit ``3314064`` against the short sender share, with the
 same worst slack. The ``mto_ddmtd`` run took 41 minutes on four cores of a
 loaded machine, ``mto_tod`` 90 minutes with about 10 GB at the peak of
-detailed route, and ``mto_regs`` 85 minutes. ``mto_rxts``, ``mto_txts``,
-``mto_servo`` and ``mto_exch`` have not completed a run. The channels of
+detailed route, and ``mto_regs`` 85 minutes. ``mto_servo`` took 43 minutes
+on three cores of a loaded machine with about 8 GB at the peak of detailed
+route, and its worst setup paths are the FFW and trim clamps (see Compares
+and carries in front of wide adds). ``mto_rxts``, ``mto_txts`` and
+``mto_exch`` have not completed a run. The channels of
 ``mto_exch`` now share one difference pipeline, which brings it to 29,142
 cells after the flow's synthesis (see Size for place and route), and it has
 not been laid out since.

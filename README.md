@@ -146,14 +146,14 @@ with 68 of 68 records per port and direction.
 | Clock-domain crossings, three shipped builds | none outside a synchronizer or a named bounded crossing | 0 unlisted, and the same 67 crossing ends in each build once the port index is left out; a planted raw-pointer compare is caught | `make cdc-all` (CI runs `make cdc` on the default build) |
 | Line and branch coverage of the RTL | 90 % | 99.4 % of the lines (513 of 516) and 98.8 % of the branches (945 of 956) with 10 listed exclusions, 173 of 174 covergroup bins, from 10 unit testbenches (`tb_ddmtd` as its `+short` subset) and 5 of the 35 CI tests (`top-exch_faults_2step`, `top-irq_sources`, `top-lock_p20_2step`, `top-loss_link`, `top-reconfig_refused`) on commit 1bd3b7d. The other CI tests were not run | `make build/cov/unit-<name>.dat`, `make build/cov/top-<test>.dat` |
 | Flop bits, default build | | 86,188 (86,716 before the parse result trim) | `make synth-flops` |
-| Unit layout at one port, N = 14, depth 8 | setup and hold >= 0 at both corners, 0 DRC | `mto_ddmtd` signed off (worst setup +32.8 ps, worst hold +12.1 ps, Gray copy bounds +20.3 ps minimum and +32.8 ps maximum, 0 hold buffers, 0 DRC) on commit 6712ff5; `mto_tod` (setup +27.9 ps, hold +11.6 ps) and `mto_regs` (setup +61.3 ps, hold +9.6 ps, 291 hold buffers) signed off with 0 DRC on commit c36ae99, timed with the constraints of 3314064; the other four units have not completed a run | `make layout UNIT=<unit>`, `make layout-report` |
+| Unit layout at one port, N = 14, depth 8 | setup and hold >= 0 at both corners, 0 DRC | `mto_ddmtd` signed off (worst setup +32.8 ps, worst hold +12.1 ps, Gray copy bounds +20.3 ps minimum and +32.8 ps maximum, 0 hold buffers, 0 DRC) on commit 6712ff5; `mto_tod` (setup +27.9 ps, hold +11.6 ps) and `mto_regs` (setup +61.3 ps, hold +9.6 ps, 291 hold buffers) signed off with 0 DRC on commit c36ae99, timed with the constraints of 3314064; `mto_servo` signed off on commit 7ce29ac (setup +59.7 ps, hold +12.8 ps, 0 hold buffers, 0 DRC); the other three units have not completed a run | `make layout UNIT=<unit>`, `make layout-report` |
 | CI wall time, 8 cores | 45 min | 41 min on six cores (`taskset -c 2-7`), commit 6bb0298, empty HOME, beside the end of the two-core run; all 46 test targets, 47 mutant rows, 6 proofs, the crossing check and 2,553 pcap frames passing | `.ci/run` |
 | CI wall time, 2 cores | 80 min | 96 min on commit ed85f52 (`taskset -c 0,1`, empty HOME), with a layout, other builds and for its last 30 min a six-core CI run on the other cores: lint and structure 0.8, proofs with the crossing check beside them 9.3, tests 50.1, mutants 35.0 (47 rows), capture check 0.2 | `taskset -c 0,1 .ci/run` |
 
 Synthesis is before placement (ideal clocks, no wire load). At this size the
 block is placed and routed unit by unit with one port and a record FIFO depth
 of 8, with a budget on every port between two units (`doc/implementation.rst`).
-`mto_ddmtd`, `mto_tod` and `mto_regs` have completed layout.
+`mto_ddmtd`, `mto_tod`, `mto_regs` and `mto_servo` have completed layout.
 
 ## Known issues
 
@@ -169,7 +169,7 @@ Tests listed in `dv/tests/known_fail.txt` are expected to fail, and
 | Switchover range | An offset difference beyond about 2.1 s between the two references saturates the pending step of a switchover. Firmware steps the TOD for such differences. |
 | Not run | `top-linerate_p8_n16_d64` (from +20 ppm at P = 8, N = 16) was stopped at 11 ms of its 90 ms, because an 8-port N = 16 run simulates about 6 us per second (`top-lock_p20_2step_p8_n16_d64` took 3 h 9 min), and `top-linerate_m20_p8_n16_d64` covers the same corner from -20 ppm. |
 | Size | The last synthesis gave 452,024 cells for the default build, far above the 40,000-cell guidance for one layout run. At one port the flow's synthesis gave 29,142 cells for `mto_exch` (47,166 before its channels shared one difference pipeline, see `doc/implementation.rst`), 22,303 for `mto_servo` and 13,846 for `mto_ddmtd`. |
-| Layout | `mto_ddmtd`, `mto_tod` and `mto_regs` are signed off. `mto_rxts`, `mto_txts`, `mto_servo` and `mto_exch` have not completed a run. The top-level glue, the wires between units and the top-level clock tree are covered only by the port budgets, and the bounds of the Gray copies and samplers do not include the top-level clock tree. |
+| Layout | `mto_ddmtd`, `mto_tod`, `mto_regs` and `mto_servo` are signed off. `mto_rxts`, `mto_txts` and `mto_exch` have not completed a run. The top-level glue, the wires between units and the top-level clock tree are covered only by the port budgets, and the bounds of the Gray copies and samplers do not include the top-level clock tree. |
 | `make synth` with the unit hierarchy | The target now keeps the units as hierarchy and prints a table per unit, and its SDC and timing script find pins through the unit boundaries. It has not completed a run since that change, so there is no per-unit cell and area table yet (`make synth-flops` gives flop bits per unit). |
 | Open mutant | M43 (the open flag of the one-step editor reset high) survives `tb_txts`, including its resets inside an edited Sync, and has no proof. The flag closes in the first cycle after reset, because the edit stage then holds the Idle word of the reset. An eqy proof must know that word, and a trial with it unmatched left the CRC flags, the FCS lane line and the edit and fix selects to PDR, which was not completed. Its result stays empty, so `make mutants` leaves it out (`MUTANT_ARGS=--pending` runs it). |
 | Reference status at a disabling switchover | A commit that clears `servo_en` and hands over to a new `REF_PORT` while the servo is in PLL is no switchover by the specification, so its update must judge the old port. In the one case seen, the old port had `in_range` low and the new port was usable, and the RTL reported `sts_ref_ok` 1 for that epoch against 0 from the model. `tb_servo` found it when the saturation cases ran before the random runs and shifted the stream of random seed 1. The cases now run after them, so `unit-servo` passes, and no directed case holds this yet. |
@@ -177,4 +177,3 @@ Tests listed in `dv/tests/known_fail.txt` are expected to fail, and
 | CI time on two cores | The two-core run took 96 min against the target of about 80 min, with the other six cores busy, so it has about 24 min of margin to the 120-minute landing limit. Its largest parts are the tests (97.8 min of CPU time, of which the three top-level builds take about 38) and the mutants (69 min of CPU time, the register rows the most, because each recompiles most of its bench). The proofs run one after the other in a single process (9.3 min). Running the proofs in parallel, one top-level build fewer and cheaper mutant rebuilds are the next steps. |
 | Crossing check | `make cdc` works on word-level cells, so a crossing into one bit of an arithmetic cell is listed for every bit it drives. Data input ports are not tied to a clock, because Yosys does not read the SDC, so only reset inputs count as sources. Whether the bounded delays hold is left to timing. |
 | Coverage | `make coverage` has still not run as a whole. Ten unit testbenches and 5 of the 35 CI tests were measured one at a time, with `tb_ddmtd` as its `+short` subset. `tb_servo_smoke`, the other CI tests and the `P4_N10_D16` and `P4_N14_D16` builds have no coverage data. Eleven branches and three lines of `mto_ddmtd*`, `mto_servo*` and `mto_tod*` are not reached, most of them counters held at their maximum, and the `cg_ddmtd_fall` bin of a clamped first-quarter item is not hit. |
-| RTL review items left open | Four paths put a wide compare or negation in front of a wide add in one cycle and are not pipelined. Synthesized alone and timed without wires, the `mto_ddmtd_merge` seconds carry has 1,316.5 ps of slack, the `mto_tod_pulse` half carry 1,731.0 ps and the tracker's two chained adds 892.7 ps, and the servo clamps sit in a unit whose worst path had 634.3 ps in the last whole-design synthesis. None of these margins has been seen after layout. |
