@@ -61,7 +61,13 @@ UNIT_SOURCES := $(wildcard rtl/*.v rtl/*.vh rtl/*.f rtl/common/*.v rtl/common/*.
 # Build these benches at -O0, because at -O1 their compile takes far longer
 # than their run
 UNIT_O0    := exch exchm parser regs rxts servo txts
-unit_opt    = $(if $(filter $(1),$(UNIT_O0)),-CFLAGS -O0)
+
+# Build these benches without Verilator's logic deduplication. On tb_regs it
+# merges nothing and the C++ comes out the same, but leaving it out cuts the
+# conversion, which every register mutant repeats, from 85 s to 7 s of CPU time.
+UNIT_NODEDUP := regs
+unit_opt    = $(if $(filter $(1),$(UNIT_O0)),-CFLAGS -O0) \
+              $(if $(filter $(1),$(UNIT_NODEDUP)),-fno-dedup)
 
 $(BUILD)/unit_%/sim: $(UNIT_SOURCES)
 	@mkdir -p $(BUILD)/unit_$*

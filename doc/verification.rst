@@ -2179,8 +2179,26 @@ Whole run                    96 min       41 min
 =============  ============  ===========  ===========
 
 The crossing check runs beside the proofs, so the proofs bound that part of
-the run. The three top-level builds take about 38 min of CPU time. The mutant rows of the register
-block cost the most, because each recompiles most of ``tb_regs``.
+the run. The three top-level builds take about 38 min of CPU time, most of it
+in the C++ compiler, because Verilator converts the ``P1_N10_D16`` build in
+19 s of CPU time. The mutant rows of the register block cost the most. Each
+spent about 104 s of CPU time on its build, of which Verilator's logic
+deduplication took most, while the compiler cache left only 3 of 24 files to
+compile.
+
+``tb_regs`` is now built without the deduplication, which merged nothing
+there, so its C++ is unchanged, and the proof tasks run in parallel. The
+steps these changes touch were timed on their own before and after them, on
+a machine shared with other jobs.
+
+=====================================  ===================  ===================
+Step                                   Before, CPU (wall)   After, CPU (wall)
+=====================================  ===================  ===================
+``make formal-ci`` (2 jobs after)     385 s (643 s)        431 s (512 s)
+``tb_regs`` build, cold cache          145 s (184 s)        78 s (162 s)
+Mutant row M05, build and run          120 s                31 s
+Mutant row M21, build and run          119 s                33 s
+=====================================  ===================  ===================
 
 Reference model
 ---------------
@@ -2397,9 +2415,11 @@ with ``make formal-ci``. Each harness also has cover statements that show the
 interesting states are reachable, and each proof has at least one planted
 fault in ``dv/formal/mutants.txt`` that is applied to a copy of the RTL under
 ``build/formal/mutants`` and must make the proof fail. ``dv/formal/run.sh``
-runs the prove task, the cover task and the planted faults of each proof,
-stops a task after ``FORMAL_TIMEOUT`` seconds (1800 by default) and writes
-``build/formal/summary.txt``.
+runs the prove task, the cover task and the planted faults of each proof as
+separate tasks, ``FORMAL_JOBS`` at a time (every core by default), and prints
+the line of each task as it ends. It stops a task after ``FORMAL_TIMEOUT``
+seconds (1800 by default) and writes ``build/formal/summary.txt`` in the
+order of the proofs.
 
 Properties
 ~~~~~~~~~~

@@ -86,7 +86,8 @@ checkers are SystemVerilog.
 
 `.ci/run` installs tshark and ccache if needed and checks that `make regs`
 leaves the generated register files unchanged. It then runs `make lint` and
-`make elab`, then `make cdc` and `make formal-ci` side by side, then
+`make elab`, then `make cdc` and `make formal-ci` side by side, with the
+proof tasks run `FORMAL_JOBS` at a time (every core by default), then
 `make test` and `make mutants`, each on every core, and last
 `make pcap-check`. The compiler cache is kept in the build folder, so every
 run starts cold and a mutant build recompiles only the files its changed line
@@ -174,7 +175,7 @@ Tests listed in `dv/tests/known_fail.txt` are expected to fail, and
 | Open mutant | M43 (the open flag of the one-step editor reset high) survives `tb_txts`, including its resets inside an edited Sync, and has no proof. The flag closes in the first cycle after reset, because the edit stage then holds the Idle word of the reset. An eqy proof must know that word, and a trial with it unmatched left the CRC flags, the FCS lane line and the edit and fix selects to PDR, which was not completed. Its result stays empty, so `make mutants` leaves it out (`MUTANT_ARGS=--pending` runs it). |
 | Reference status at a disabling switchover | A commit that clears `servo_en` and hands over to a new `REF_PORT` while the servo is in PLL is no switchover by the specification, so its update must judge the old port. In the one case seen, the old port had `in_range` low and the new port was usable, and the RTL reported `sts_ref_ok` 1 for that epoch against 0 from the model. `tb_servo` found it when the saturation cases ran before the random runs and shifted the stream of random seed 1. The cases now run after them, so `unit-servo` passes, and no directed case holds this yet. |
 | One-step editor proof | `txts_edit` proves which octets the editor can change, with the allowed octets derived from the parser's outputs, but not the values written into them, which only `make unit-txts` and `make pcap-check` check. It assumes the parser's output contract, which the bound checker asserts in simulation but no proof covers. |
-| CI time on two cores | The two-core run took 96 min against the target of about 80 min, with the other six cores busy, so it has about 24 min of margin to the 120-minute landing limit. Its largest parts are the tests (97.8 min of CPU time, of which the three top-level builds take about 38) and the mutants (69 min of CPU time, the register rows the most, because each recompiles most of its bench). The proofs run one after the other in a single process (9.3 min). Running the proofs in parallel, one top-level build fewer and cheaper mutant rebuilds are the next steps. |
+| CI time on two cores | The two-core run of commit ed85f52 took 96 min against the target of about 80 min, with the other six cores busy, so it has about 24 min of margin to the 120-minute landing limit. Its largest parts were the tests (97.8 min of CPU time, of which the three top-level builds take about 38) and the mutants (69 min of CPU time, the register rows the most). Since then `tb_regs` is built without Verilator's logic deduplication, which cut its build from 145 s to 78 s of CPU time and rows M05 and M21 from 120 s to 31 s and 33 s each, and the proof tasks run in parallel. With two jobs `make formal-ci` took 431 s of CPU time and 512 s wall, against 385 s and 643 s one task at a time, both on a loaded machine. The whole two-core run has not been timed again. The top-level builds spend nearly all their time in the C++ compiler, and none of them can serve the tests of another, because `merge_preset_n14` is the only N = 14 case and the `P4_N10_D16` tests need four ports. |
 | Crossing check | `make cdc` works on word-level cells, so a crossing into one bit of an arithmetic cell is listed for every bit it drives. Data input ports are not tied to a clock, because Yosys does not read the SDC, so only reset inputs count as sources. Whether the bounded delays hold is left to timing. |
 | Coverage | `make coverage` has still not run as a whole. Ten unit testbenches and 5 of the 35 CI tests were measured one at a time, with `tb_ddmtd` as its `+short` subset. `tb_servo_smoke`, the other CI tests and the `P4_N10_D16` and `P4_N14_D16` builds have no coverage data. Eleven branches and three lines of `mto_ddmtd*`, `mto_servo*` and `mto_tod*` are not reached, most of them counters held at their maximum, and the `cg_ddmtd_fall` bin of a clamped first-quarter item is not hit. |
 | RTL review items left open | Four paths put a wide compare or negation in front of a wide add in one cycle and are not pipelined. Synthesized alone and timed without wires, the `mto_ddmtd_merge` seconds carry has 1,316.5 ps of slack, the `mto_tod_pulse` half carry 1,731.0 ps and the tracker's two chained adds 892.7 ps, and the servo clamps sit in a unit whose worst path had 634.3 ps in the last whole-design synthesis. None of these margins has been seen after layout. |
