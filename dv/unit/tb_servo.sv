@@ -1413,6 +1413,84 @@ module tb_servo;
     end_test($sformatf("REF_PORT change in %s", where));
   endtask
 
+  // Compare the status of one update with the model's result for it
+  task automatic check_update(string name, servo_out_t e);
+    string diff;
+    diff = "";
+    if (sts_servo_state !== e.state)
+      diff = {diff, $sformatf(" state %0d/%0d", sts_servo_state, e.state)};
+    if (sts_locked !== e.locked) diff = {diff, $sformatf(" locked %0b/%0b", sts_locked, e.locked)};
+    if (sts_aligned !== e.aligned)
+      diff = {diff, $sformatf(" aligned %0b/%0b", sts_aligned, e.aligned)};
+    if (sts_ref_ok !== e.ref_ok) diff = {diff, $sformatf(" ref_ok %0b/%0b", sts_ref_ok, e.ref_ok)};
+    if (sts_ffw !== e.ffw) diff = {diff, $sformatf(" ffw %0d/%0d", $signed(sts_ffw), e.ffw)};
+    if (sts_trim !== e.trim) diff = {diff, $sformatf(" trim %0d/%0d", $signed(sts_trim), e.trim)};
+    if (sts_phase_err !== e.phase_err)
+      diff = {diff, $sformatf(" phase_err %0d/%0d", $signed(sts_phase_err), $signed(e.phase_err))};
+    if (sts_residue !== e.residue)
+      diff = {diff, $sformatf(" residue %0d/%0d", $signed(sts_residue), $signed(e.residue))};
+    if (sts_switchover !== e.switchover)
+      diff = {diff, $sformatf(" switchover %0b/%0b", sts_switchover, e.switchover)};
+    if (exch_reseed !== e.exch_reseed)
+      diff = {diff, $sformatf(" exch_reseed %0b/%0b", exch_reseed, e.exch_reseed)};
+    check(diff == "", $sformatf("%s: differs from the model (seen/expected):%s", name, diff));
+    if (diff == "")
+      $display("tb_servo: %s: state %0d, ref_ok %0b, ffw %0d, switchover %0b as the model", name,
+               sts_servo_state, sts_ref_ok, $signed(sts_ffw), sts_switchover);
+  endtask
+
+  // Commit that clears servo_en and hands over from port 2 to port 1 in PLL
+  task automatic t_disable_handover();
+    servo_out_t exp_update;
+    longint e;
+    bit ok;
+    $display("tb_servo: test servo disable with a handover from port 2 to port 1 in PLL");
+    lock_two_ports(32'h3000_0000);
+
+    // Take port 2 out of range before the next epoch and keep port 1 usable
+    in_range[2] = 0;
+
+    // Clear servo_en and commit port 1 with the handover in one bank
+    to_commit_cycle(e);
+    ok = !captured.port[2].in_range && captured.port[2].link && !captured.port[2].stopped;
+    ok &= captured.port[1].in_range && captured.port[1].link && !captured.port[1].stopped;
+    check(ok, "disable with a handover: port 2 out of range and port 1 usable in cycle E");
+    commit_applied = 1;
+    commit_handover = 1;
+    cfg_servo_en = 0;
+    cfg_ref_port = 3'd1;
+    step();
+    exp_update = pending[$].out;
+    ok = !model.did_switchover && model.port_used == 2 && exp_update.ref_ok == 0;
+    ok &= exp_update.state == ST_FREE && exp_update.switchover == 0;
+    check(ok, $sformatf(
+          "disable with a handover: model judges port %0d, ref_ok %0b, switchover %0b",
+          model.port_used,
+          exp_update.ref_ok,
+          model.did_switchover
+          ));
+
+    // Check the disabling update in cycle E + 64
+    run_to(e + SERVO_LATENCY);
+    check_update("disable with a handover, commit epoch", exp_update);
+
+    // Check the next update, which judges port 1
+    to_commit_cycle(e);
+    step();
+    exp_update = pending[$].out;
+    ok = model.port_used == 1 && exp_update.ref_ok == 1 && exp_update.state == ST_FREE;
+    check(ok, $sformatf(
+          "disable with a handover: next update judges port %0d, ref_ok %0b",
+          model.port_used,
+          exp_update.ref_ok
+          ));
+    run_to(e + SERVO_LATENCY);
+    check_update("disable with a handover, next epoch", exp_update);
+
+    in_range[2] = 1;
+    end_test("disable with a handover");
+  endtask
+
   // Collect the saturated sums of the model, by name and side
   bit sat_seen[string];
 
@@ -1668,6 +1746,7 @@ module tb_servo;
     t_saturation(1);
     t_saturation(-1);
     check_saturation();
+    t_disable_handover();
     check(epoch_errors == 0, $sformatf("epoch pulse off schedule %0d times", epoch_errors));
   endtask
 
