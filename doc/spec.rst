@@ -1922,7 +1922,9 @@ restarts on the new port (see Gates) and the offset difference is removed by
 the pending step.
 
 ``commit_handover`` has no effect on an update that starts in FREE, FLL or
-HOLD. A ``REF_PORT`` change that is not a switchover restarts acquisition, as
+HOLD, or on an update whose commit clears ``servo_en``. Such an update judges
+the reference port of cycle E, and ``sts_ref_ok`` reports that port. A
+``REF_PORT`` change that is not a switchover restarts acquisition, as
 in the States table. An update in PLL or HOLD goes to FLL as a holdover exit
 does, with the FFW, ``I_f`` and ``I_t`` unchanged, and pulses
 ``exch_reseed``. An update in FLL still uses the old port, and the port of

@@ -828,7 +828,8 @@ Target                 What it checks
                        seeds of 100,000 cycles).
 ``unit-servo``         The switchover rebase, the restart of acquisition on
                        an unqualified port change from PLL and from
-                       holdover, compared bit-exactly with the model. A
+                       holdover, and a handover whose commit clears
+                       ``servo_en``, compared bit-exactly with the model. A
                        switchover from port 0 to port 1 with ``ph_ok`` of
                        port 0 first high and then low must give the
                        switchover update and the six after it exactly the
@@ -845,6 +846,12 @@ switchover update took the error (sp - ph[r_old]) mod 2^32 of the untrusted
 phase, with sp from before the rebase, instead of ``e_p``, and dropped the
 lock. The servo now forms ``e_p`` as the error of that update, and the case
 passes.
+
+The case that clears ``servo_en`` with the handover found a fault. The servo
+took the update for a switchover without looking at ``servo_en`` and judged
+port 1, so ``sts_ref_ok`` read 1 for that epoch where the model gives 0. The
+switchover decision in ``mto_servo_ref`` now requires ``servo_en``, and the
+case passes.
 
 Exchange fault tests
 ~~~~~~~~~~~~~~~~~~~~
@@ -1976,7 +1983,7 @@ M15    ``mto_tod_pulse.v`` 54          Equivalent, proved with PDR
 M17    ``mto_ddmtd_tracker.v`` 117     Equivalent, proved with SAT
 M18    ``mto_exch_chan.v`` 89          Gone (the line left the channel)
 M19    ``mto_exch_gate.v`` 253         Gone (the line left the gate)
-M27    ``mto_servo.v`` 617             Waived, see the table
+M27    ``mto_servo.v`` 618             Waived, see the table
 M29    ``mto_ram_1r1w.v`` 65           Equivalent, proved with SAT for the
                                        123-bit, 64-entry record FIFO
 M37    ``mto_ddmtd_tracker.v`` 188     Killed by the ``tb_ddmtd`` helper
@@ -2000,7 +2007,7 @@ M46    ``mto_rxts.v`` 515              data     Killed by a check of ``tb_rxts``
 M47    ``mto_rxts.v`` 561              control  Killed by a check of ``tb_rxts``
 M48    ``mto_txts.v`` 84               control  Killed by the ``a_slot_count`` assertion
 M49    ``mto_rxts.v`` 377              data     Killed by a check of ``tb_rxts``
-M50    ``mto_servo.v`` 514             data     Killed by the ``slew_add`` compare of the low saturation case
+M50    ``mto_servo.v`` 515             data     Killed by the ``slew_add`` compare of the low saturation case
 M51    ``mto_servo_add.v`` 36          data     Killed by the FFW check of the high saturation case
 M52    ``mto_regs_decode.v`` 296       control  Killed by a PSLVERR check of ``tb_regs``
 M53    ``mto_exch_diff.v`` 115         data     Killed by the reference channel of ``tb_exch``
@@ -2327,7 +2334,13 @@ tb_servo    ``mto_servo`` with four ports and N = 10. A phase plant
             and commit random banks with gain shifts from -32 to 63 and
             ``EXCH_TIMEOUT`` from 0 to 6. Two saturation cases after
             them drive every 64-bit sum of the loops past each end of its
-            range (see `Survivors`_).
+            range (see `Survivors`_). The last case locks on port 2, takes
+            ``in_range`` of port 2 low and then commits one bank that
+            clears ``servo_en`` and moves ``REF_PORT`` to port 1 with
+            ``commit_handover``. That update is no switchover, so it must
+            report ``sts_ref_ok`` low from port 2, and the update after it
+            high from port 1. Every status output of both updates is
+            compared with the model.
 tb_exchm    ``mto_exch`` with four ports and the reference on port 1.
             Directed tests check hand-computed offsets and delays, two-step
             Syncs across a second boundary, offsets beyond two seconds in

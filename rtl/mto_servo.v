@@ -160,6 +160,7 @@ module mto_servo #(
       .epoch           (epoch_reg),
       .commit          (commit),
       .pll_mode        (pll_mode),
+      .cfg_servo_en    (cfg_servo_en),
       .cfg_ref_port    (cfg_ref_port),
       .cfg_time_en     (cfg_time_en),
       .cfg_exch_timeout(cfg_exch_timeout),

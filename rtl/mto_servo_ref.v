@@ -11,6 +11,7 @@ module mto_servo_ref #(
     input wire        epoch,
     input wire        commit,
     input wire        pll_mode,
+    input wire        cfg_servo_en,
     input wire [ 2:0] cfg_ref_port,
     input wire        cfg_time_en,
     input wire [15:0] cfg_exch_timeout,
@@ -142,9 +143,10 @@ module mto_servo_ref #(
     end
   end
 
-  // Judge the new port from the cycle after the epoch on a switchover
+  // Judge the new port from the cycle after the epoch on a switchover. A commit
+  // that clears servo_en is no switchover and keeps the old port for its update.
 
-  wire switch_now = pll_mode && (handover_reg || commit_handover);
+  wire switch_now = cfg_servo_en && pll_mode && (handover_reg || commit_handover);
   wire [PORT_W-1:0] judge_port = switch_now ? ref_port : smp_port_reg;
 
   assign smp_ph        = smp_ph_reg[PH_W*smp_port_reg+:PH_W];

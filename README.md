@@ -172,7 +172,6 @@ Tests listed in `dv/tests/known_fail.txt` are expected to fail, and
 | Layout | `mto_ddmtd`, `mto_tod` and `mto_regs` are signed off. `mto_rxts`, `mto_txts`, `mto_servo` and `mto_exch` have not completed a run. The top-level glue, the wires between units and the top-level clock tree are covered only by the port budgets, and the bounds of the Gray copies and samplers do not include the top-level clock tree. |
 | `make synth` with the unit hierarchy | The target now keeps the units as hierarchy and prints a table per unit, and its SDC and timing script find pins through the unit boundaries. It has not completed a run since that change, so there is no per-unit cell and area table yet (`make synth-flops` gives flop bits per unit). |
 | Open mutant | M43 (the open flag of the one-step editor reset high) survives `tb_txts`, including its resets inside an edited Sync, and has no proof. The flag closes in the first cycle after reset, because the edit stage then holds the Idle word of the reset. An eqy proof must know that word, and a trial with it unmatched left the CRC flags, the FCS lane line and the edit and fix selects to PDR, which was not completed. Its result stays empty, so `make mutants` leaves it out (`MUTANT_ARGS=--pending` runs it). |
-| Reference status at a disabling switchover | A commit that clears `servo_en` and hands over to a new `REF_PORT` while the servo is in PLL is no switchover by the specification, so its update must judge the old port. In the one case seen, the old port had `in_range` low and the new port was usable, and the RTL reported `sts_ref_ok` 1 for that epoch against 0 from the model. `tb_servo` found it when the saturation cases ran before the random runs and shifted the stream of random seed 1. The cases now run after them, so `unit-servo` passes, and no directed case holds this yet. |
 | One-step editor proof | `txts_edit` proves which octets the editor can change, with the allowed octets derived from the parser's outputs, but not the values written into them, which only `make unit-txts` and `make pcap-check` check. It assumes the parser's output contract, which the bound checker asserts in simulation but no proof covers. |
 | CI time on two cores | The two-core run took 96 min against the target of about 80 min, with the other six cores busy, so it has about 24 min of margin to the 120-minute landing limit. Its largest parts are the tests (97.8 min of CPU time, of which the three top-level builds take about 38) and the mutants (69 min of CPU time, the register rows the most, because each recompiles most of its bench). The proofs run one after the other in a single process (9.3 min). Running the proofs in parallel, one top-level build fewer and cheaper mutant rebuilds are the next steps. |
 | Crossing check | `make cdc` works on word-level cells, so a crossing into one bit of an arithmetic cell is listed for every bit it drives. Data input ports are not tied to a clock, because Yosys does not read the SDC, so only reset inputs count as sources. Whether the bounded delays hold is left to timing. |
