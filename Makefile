@@ -131,7 +131,7 @@ elab:
 
 # SymbiYosys proofs, with covers and planted faults, and the share CI runs
 FORMAL_CI := rec_fifo sync_word regs tod tod_delay tod_slew
-FORMAL    := $(FORMAL_CI) async_fifo txts_edit
+FORMAL    := $(FORMAL_CI) async_fifo txts_edit txts_edit_m43
 
 formal:
 	@bash dv/formal/run.sh $(BUILD) $(FORMAL)

@@ -1884,6 +1884,16 @@ design that is reset before use, and ``rst`` stays a free input afterwards.
 Each of these proofs was checked against a non-equivalent variant of the
 mutant, which eqy rejects.
 
+When eqy cannot match the registers, the proof is a SymbiYosys miter in
+``dv/formal`` instead, named in the disposition as ``equivalent: sby
+<file>``. Its script makes the mutant from the RTL with a renamed module and
+stops unless the copy differs in exactly the row's line. The harness powers
+up both copies in the same state, holds reset in the first cycle, drives
+both with the same inputs and asserts that every output is equal, together
+with helper invariants on the internal state that make the induction close.
+The mutant run starts the miter's prove task in the snapshot whenever such a
+row survives.
+
 The survivors were handled as follows. The lines of M01, M03, M08 and M30
 left the RTL with the reconfiguration work, so those rows are marked
 ``gone``, and a second draw (seed ``1588b``) added M31 to M34, all killed.
@@ -1933,12 +1943,19 @@ be edited with the FCS and the records as the specification gives them. M43
 survives these cases too (``python3 scripts/mutants.py run M43``). On commit
 f7d1a82 ``make unit-txts`` ends with ``tb_txts: 165401 passed, 0 failed``
 after 129,749 cycles, 502 more than before, and it now writes 2,553 edited
-frames for ``make pcap-check``, which was not run again. It has no proof,
-because the proof must know the Idle word that the reset leaves at stage
-EDIT. A trial with the top 72 bits of the delay line and the flag unmatched,
-with their reset values as init values, showed that SAT cannot prove the CRC
-flags, the FCS lane line and the edit and fix selects of that cycle. Those
-would have to join the unmatched set and go to PDR, which was not completed.
+frames for ``make pcap-check``, which was not run again. An eqy trial with
+the top 72 bits of the delay line and the flag unmatched, with their reset
+values as init values, left the CRC flags, the FCS lane line and the edit
+and fix selects of that cycle to PDR, which was not completed.
+
+M43 is proved equivalent by the miter ``txts_edit_m43`` (see `Formal
+proofs`_). In that cycle the mutant's flag only changes the FCS lane it
+computes, because the Idle word ends the frame at once, no commit is valid
+and no CRC word is fed. That lane enters the FCS lane line, which is not
+reset, and it is read only by a fix or by the last word of the outgoing CRC,
+neither of which can come from that cycle. The harness therefore asserts
+every register equal except the open flag in the cycle after a reset and
+the entries of the FCS lane line that no fix and no CRC tail will read.
 
 M50 and M51 are killed by the saturation cases of ``tb_servo``, which run
 once with every 64-bit sum of the loops driven above its range and once
@@ -1993,7 +2010,7 @@ M39    ``mto_rxts.v`` 643              control  Killed by the ``RX_MALFORMED`` c
 M40    ``mto_txts_edit.v`` 308         data     Survived, proved equivalent with SAT
 M41    ``mto_txts.v`` 232              control  Killed by a check of ``tb_txts``
 M42    ``mto_txts_edit.v`` 211         data     Killed by a check of ``tb_txts``
-M43    ``mto_txts_edit.v`` 223         data     Survived ``tb_txts`` and its resets inside an edit, no proof
+M43    ``mto_txts_edit.v`` 223         data     Survived, proved equivalent with a miter
 M44    ``mto_txts_edit.v`` 218         data     Killed by a check of ``tb_txts``
 M45    ``mto_txts.v`` 97               data     Killed by the ``a_slot_count`` assertion
 M46    ``mto_rxts.v`` 515              data     Killed by a check of ``tb_rxts``
@@ -2010,7 +2027,7 @@ M56    ``mto_regs_decode.v`` 253       control  Killed by the ``a_rx_pop_not_emp
 M57    ``mto_regs.v`` 351              control  Killed by the ``a_step_with_commit`` assertion
 =====  ==============================  =======  ====================================
 
-Of the 48 live rows, 41 are killed, 5 proved equivalent and 1 waived.
+Of the 48 live rows, 41 are killed, 6 proved equivalent and 1 waived.
 
 M04 makes stage 3 of the shared difference pipeline valid during reset.
 That stage leaves reset holding what the arbiter offered three cycles before
@@ -2031,9 +2048,7 @@ reset. On the mutant the dropped Sync supplies its ``ms`` of 1,484 ns, and
 Sync, so the row is killed.
 
 M09 and M35 moved two lines down when ``mto_exch_gate.v`` came to include the
-shared definitions, and both are still killed. M43 survives and has no
-proof, so its ``result`` stays empty and ``make mutants`` leaves it out
-until it has one.
+shared definitions, and both are still killed.
 M27 was run again on the present servo and still survives.
 
 Continuous integration
@@ -2451,6 +2466,10 @@ Proof              Unit and size               Property
                                                (-2 and -1) of a frame that the parser
                                                strobed and whose SOF found
                                                ``cfg_one_step_en`` set.
+``txts_edit_m43``  Two ``mto_txts_edit``, one  The copy whose open flag at stage EDIT
+                   with the M43 line           resets high gives the same ``m_data``,
+                                               ``m_ctrl`` and ``m_commit`` as the editor
+                                               in every cycle.
 =================  ==========================  ==========================================
 
 The environment is constrained as follows, and nothing else is assumed:
@@ -2469,6 +2488,8 @@ The environment is constrained as follows, and nothing else is assumed:
   four cycles after a word of an open frame that holds header octet 15 and does
   not end it, with an offset of 14, 18 or 22, or of 42 to 90 and 2 past a
   multiple of 4;
+- ``txts_edit_m43`` powers up both copies in the same state and leaves
+  every input free after the first reset;
 - ``sync_word`` and ``async_fifo`` hold both resets until each clock has had
   three edges and then release them for good, so a reset in traffic is left
   to the unit test (``make unit-fifo``), and a flop samples the value of its
@@ -2526,7 +2547,12 @@ flushed out. ``rec_fifo`` needs 12 cycles for the FIFO state and the picked
 record, ``regs`` 3 cycles for the registered APB decode, and ``txts_edit`` 16
 cycles for the 13-cycle delay line and the frame record that follows it.
 ``txts_edit`` runs on bitwuzla, because yices needed minutes per step for its
-base case. The TOD proofs are deeper than their
+base case. ``txts_edit_m43`` also runs on bitwuzla, at depth 3. Its induction
+step must contain a reset cycle and the cycle after it, where the two open
+flags differ, so that the reset values of the other registers are known
+there. The third step lets the base case reach the registers loaded in that
+cycle. With yices the base case did not finish its second step in 10
+minutes. The TOD proofs are deeper than their
 induction steps need, so that the base case reaches their main property. An
 assertion in a clocked block of a harness is checked one step after the cycle
 it samples. The base case of ``tod`` is therefore 10 steps deep to reach the

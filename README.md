@@ -140,9 +140,9 @@ with 68 of 68 records per port and direction.
 | Delay_Req table, offset age and candidate channel against the reference model | bit-exact | 13,755 directed checks on commit 11fe854; 335 checks on 24 random streams of 100,000 cycles (L), of which CI runs 4 streams and 295 checks | `unit-exch`, `unit-exchm` |
 | Cells, default build (4 ports, N = 14, depth 16) (S) | | 452,024 cells, 66,459 um2 | `make synth` |
 | Worst setup slack at the slow corner: clk / hclk / rx_clk (S) | >= 0 | +634.3 ps / +63.6 ps / +51.6 ps | `make synth` |
-| Mutants: killed / proved equivalent / waived, of the 48 live rows | at most 2 waived | 41 / 5 / 1, with M43 still open and 9 rows gone; the exchange rows were run again on commit 2106eb4 and M04, M09 and M35 on commit 11fe854, and M50 and M51 were killed on commit f7d1a82 (`scripts/mutants.py run`) | `make mutants` |
+| Mutants: killed / proved equivalent / waived, of the 48 live rows | at most 2 waived | 41 / 6 / 1, with M43 proved equivalent by a miter (`txts_edit_m43`) and 9 rows gone; the exchange rows were run again on commit 2106eb4 and M04, M09 and M35 on commit 11fe854, and M50 and M51 were killed on commit f7d1a82 (`scripts/mutants.py run`) | `make mutants` |
 | Proofs by induction: record FIFO conservation and order, word synchronizer, active bank snapshot and APB completion, TOD advance, TOD delay line and slew share bound | pass, each planted fault caught | all pass; every planted fault caught, those of the register block only by the induction step | `make formal-ci` |
-| Proofs by induction: async FIFO, one-step editor pass-through and edited octets | pass | both pass | `make formal` |
+| Proofs by induction: async FIFO, one-step editor pass-through and edited octets, M43 equivalence | pass | all pass | `make formal` |
 | Clock-domain crossings, three shipped builds | none outside a synchronizer or a named bounded crossing | 0 unlisted, and the same 67 crossing ends in each build once the port index is left out; a planted raw-pointer compare is caught | `make cdc-all` (CI runs `make cdc` on the default build) |
 | Line and branch coverage of the RTL | 90 % | 99.4 % of the lines (513 of 516) and 98.8 % of the branches (945 of 956) with 10 listed exclusions, 173 of 174 covergroup bins, from 10 unit testbenches (`tb_ddmtd` as its `+short` subset) and 5 of the 35 CI tests (`top-exch_faults_2step`, `top-irq_sources`, `top-lock_p20_2step`, `top-loss_link`, `top-reconfig_refused`) on commit 1bd3b7d. The other CI tests were not run | `make build/cov/unit-<name>.dat`, `make build/cov/top-<test>.dat` |
 | Flop bits, default build | | 86,188 (86,716 before the parse result trim) | `make synth-flops` |
@@ -171,7 +171,6 @@ Tests listed in `dv/tests/known_fail.txt` are expected to fail, and
 | Size | The last synthesis gave 452,024 cells for the default build, far above the 40,000-cell guidance for one layout run. At one port the flow's synthesis gave 29,142 cells for `mto_exch` (47,166 before its channels shared one difference pipeline, see `doc/implementation.rst`), 22,303 for `mto_servo` and 13,846 for `mto_ddmtd`. |
 | Layout | `mto_ddmtd`, `mto_tod` and `mto_regs` are signed off. `mto_rxts`, `mto_txts`, `mto_servo` and `mto_exch` have not completed a run. The top-level glue, the wires between units and the top-level clock tree are covered only by the port budgets, and the bounds of the Gray copies and samplers do not include the top-level clock tree. |
 | `make synth` with the unit hierarchy | The target now keeps the units as hierarchy and prints a table per unit, and its SDC and timing script find pins through the unit boundaries. It has not completed a run since that change, so there is no per-unit cell and area table yet (`make synth-flops` gives flop bits per unit). |
-| Open mutant | M43 (the open flag of the one-step editor reset high) survives `tb_txts`, including its resets inside an edited Sync, and has no proof. The flag closes in the first cycle after reset, because the edit stage then holds the Idle word of the reset. An eqy proof must know that word, and a trial with it unmatched left the CRC flags, the FCS lane line and the edit and fix selects to PDR, which was not completed. Its result stays empty, so `make mutants` leaves it out (`MUTANT_ARGS=--pending` runs it). |
 | Reference status at a disabling switchover | A commit that clears `servo_en` and hands over to a new `REF_PORT` while the servo is in PLL is no switchover by the specification, so its update must judge the old port. In the one case seen, the old port had `in_range` low and the new port was usable, and the RTL reported `sts_ref_ok` 1 for that epoch against 0 from the model. `tb_servo` found it when the saturation cases ran before the random runs and shifted the stream of random seed 1. The cases now run after them, so `unit-servo` passes, and no directed case holds this yet. |
 | One-step editor proof | `txts_edit` proves which octets the editor can change, with the allowed octets derived from the parser's outputs, but not the values written into them, which only `make unit-txts` and `make pcap-check` check. It assumes the parser's output contract, which the bound checker asserts in simulation but no proof covers. |
 | CI time on two cores | The two-core run took 96 min against the target of about 80 min, with the other six cores busy, so it has about 24 min of margin to the 120-minute landing limit. Its largest parts are the tests (97.8 min of CPU time, of which the three top-level builds take about 38) and the mutants (69 min of CPU time, the register rows the most, because each recompiles most of its bench). The proofs run one after the other in a single process (9.3 min). Running the proofs in parallel, one top-level build fewer and cheaper mutant rebuilds are the next steps. |
