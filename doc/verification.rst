@@ -2466,6 +2466,11 @@ Proof              Unit and size               Property
                                                (-2 and -1) of a frame that the parser
                                                strobed and whose SOF found
                                                ``cfg_one_step_en`` set.
+``txts_rec``       ``mto_txts``,               TX frames due a record equal records read
+                   ``TS_FIFO_DEPTH`` = 8       plus dropped plus held plus in flight, and
+                                               equal TX_SEEN plus in flight. No pop from
+                                               an empty record FIFO and no write to a
+                                               full one.
 ``txts_edit_m43``  Two ``mto_txts_edit``, one  The copy whose open flag at stage EDIT
                    with the M43 line           resets high gives the same ``m_data``,
                                                ``m_ctrl`` and ``m_commit`` as the editor
@@ -2488,6 +2493,8 @@ The environment is constrained as follows, and nothing else is assumed:
   four cycles after a word of an open frame that holds header octet 15 and does
   not end it, with an offset of 14, 18 or 22, or of 42 to 90 and 2 past a
   multiple of 4;
+- ``txts_rec`` takes the parser's contract for frames: ``m_eof`` only while
+  a frame is open, and at most three frames open at a time;
 - ``txts_edit_m43`` powers up both copies in the same state and leaves
   every input free after the first reset;
 - ``sync_word`` and ``async_fifo`` hold both resets until each clock has had
@@ -2514,6 +2521,33 @@ cycles. The expected TOD adds the packet, already split into seconds,
 nanoseconds below 10^9 and a fraction with its carry, to the previous TOD.
 This is the same sum as adding the whole increment, but the solver matches it
 to the unit's carries far faster.
+
+The ``txts_rec`` harness keeps its own list of the open frames, in order,
+from ``m_sof`` and ``m_eof``. A frame takes a slot at its SOF when fewer than
+two of the frames that stay open after that cycle's ``m_eof`` hold one. An
+``m_commit`` of the editor marks the newest open frame as edited, unless it
+ends in that cycle, and such a frame is quiet if ``cfg_one_step_norec`` was
+set at its SOF. A frame is due a record when it ends with status OK and an
+event message, holds a slot and is not quiet. The records read and dropped
+are the TX_READ and TX_DROP pulses of ``cnt_inc``, the records held are the
+FIFO level, and a record is in flight in the cycle after its frame's
+``m_eof``. The parser's frame outputs (``m_sof``, ``m_sof_lane``,
+``m_eof``, ``m_status``, ``m_event``, ``m_msg``, ``m_one_step`` and its
+offset) are free in both tasks (Yosys ``cutpoint``), so the proof covers
+every frame sequence within the contract and does not include the parser.
+The editor is the real unit, so its commits come from its own logic. For
+the induction step the harness also asserts that the unit's frame numbers,
+held bits, slot count, slot ring, quiet bits and norec flag match its list,
+that the editor takes a candidate only for a frame that holds a slot, and
+that the FIFO's head, stage and RAM agree with its level.
+
+The RX record path has no proof yet. Its records form in the core domain
+from the SFD item and the frame result, which reach it through two
+asynchronous FIFOs, and from the merged timestamp, which returns from
+``mto_ddmtd``. A harness would need a contract for the merge and for the
+flushes after an RX reset, and RX_ORPHAN counts lost items and lost results
+together, so the exposed counters cannot tell a dropped record from a
+dropped item.
 
 The ``txts_edit`` harness follows every word on the delay line with its own
 record of the frame it belongs to: a frame number counted from ``m_sof``, the
@@ -2547,7 +2581,8 @@ flushed out. ``rec_fifo`` needs 12 cycles for the FIFO state and the picked
 record, ``regs`` 3 cycles for the registered APB decode, and ``txts_edit`` 16
 cycles for the 13-cycle delay line and the frame record that follows it.
 ``txts_edit`` runs on bitwuzla, because yices needed minutes per step for its
-base case. ``txts_edit_m43`` also runs on bitwuzla, at depth 3. Its induction
+base case. ``txts_rec`` closes at depth 3 and fails at depth 2.
+``txts_edit_m43`` also runs on bitwuzla, at depth 3. Its induction
 step must contain a reset cycle and the cycle after it, where the two open
 flags differ, so that the reset values of the other registers are known
 there. The third step lets the base case reach the registers loaded in that
