@@ -2466,6 +2466,12 @@ Proof              Unit and size               Property
                                                (-2 and -1) of a frame that the parser
                                                strobed and whose SOF found
                                                ``cfg_one_step_en`` set.
+``rxts_rec``       ``mto_rxts``,               RX results due a record equal records
+                   ``TS_FIFO_DEPTH`` = 8,      read plus dropped plus held, plus results
+                   core side                   waiting for a timestamp, in flight,
+                                               orphaned or cut by a flush. No pop from
+                                               an empty record FIFO and no write to a
+                                               full one.
 ``txts_rec``       ``mto_txts``,               TX frames due a record equal records read
                    ``TS_FIFO_DEPTH`` = 8       plus dropped plus held plus in flight, and
                                                equal TX_SEEN plus in flight. No pop from
@@ -2541,13 +2547,23 @@ held bits, slot count, slot ring, quiet bits and norec flag match its list,
 that the editor takes a candidate only for a frame that holds a slot, and
 that the FIFO's head, stage and RAM agree with its level.
 
-The RX record path has no proof yet. Its records form in the core domain
-from the SFD item and the frame result, which reach it through two
-asynchronous FIFOs, and from the merged timestamp, which returns from
-``mto_ddmtd``. A harness would need a contract for the merge and for the
-flushes after an RX reset, and RX_ORPHAN counts lost items and lost results
-together, so the exposed counters cannot tell a dropped record from a
-dropped item.
+The RX records form in the core domain, where a frame result from the
+result crossing is paired with a merged timestamp from the queue. The
+``rxts_rec`` harness proves conservation from the core side of the crossings
+to the record FIFO. A result is due a record when it leaves the result
+crossing outside a flush with status OK and an event message. It is then
+held for pairing, or in flight in the cycle after it was paired, or it was
+orphaned (``res_orphan``, one of the RX_ORPHAN causes) or cut by a flush of
+the crossing while it was held, which the specification counts nowhere.
+The core-side outputs of the three crossings (valid, data and flush of the
+item, result and status FIFOs) are free in both tasks, and the merged
+timestamps and ``fifo_pop`` are inputs, so the proof holds for any order of
+items, timestamps, results and flushes. The RX clock domain, the parser and
+the crossings themselves are therefore not part of it. That every taken SOF
+with an OK event frame gives one result at the crossing is not proved,
+and neither is the pairing by frame number, which ``make unit-rxts``
+checks record by record. The orphaned and cut results are counted from internal signals,
+because RX_ORPHAN also counts lost items and queue entries.
 
 The ``txts_edit`` harness follows every word on the delay line with its own
 record of the frame it belongs to: a frame number counted from ``m_sof``, the
@@ -2581,7 +2597,11 @@ flushed out. ``rec_fifo`` needs 12 cycles for the FIFO state and the picked
 record, ``regs`` 3 cycles for the registered APB decode, and ``txts_edit`` 16
 cycles for the 13-cycle delay line and the frame record that follows it.
 ``txts_edit`` runs on bitwuzla, because yices needed minutes per step for its
-base case. ``txts_rec`` closes at depth 3 and fails at depth 2.
+base case. The induction step of ``txts_rec`` closes at depth 3 and fails at depth 2,
+and that of ``rxts_rec`` closes at 2 and fails at 1. Their base cases go
+deeper, to 16 and 10 steps, so that they reach an edited frame whose record
+is suppressed (12 steps) and a paired RX record (7 steps), and every planted
+fault of the two proofs fails there with a trace.
 ``txts_edit_m43`` also runs on bitwuzla, at depth 3. Its induction
 step must contain a reset cycle and the cycle after it, where the two open
 flags differ, so that the reset values of the other registers are known
