@@ -1884,16 +1884,6 @@ design that is reset before use, and ``rst`` stays a free input afterwards.
 Each of these proofs was checked against a non-equivalent variant of the
 mutant, which eqy rejects.
 
-When eqy cannot match the registers, the proof is a SymbiYosys miter in
-``dv/formal`` instead, named in the disposition as ``equivalent: sby
-<file>``. Its script makes the mutant from the RTL with a renamed module and
-stops unless the copy differs in exactly the row's line. The harness powers
-up both copies in the same state, holds reset in the first cycle, drives
-both with the same inputs and asserts that every output is equal, together
-with helper invariants on the internal state that make the induction close.
-The mutant run starts the miter's prove task in the snapshot whenever such a
-row survives.
-
 The survivors were handled as follows. The lines of M01, M03, M08 and M30
 left the RTL with the reconfiguration work, so those rows are marked
 ``gone``, and a second draw (seed ``1588b``) added M31 to M34, all killed.
@@ -1948,14 +1938,18 @@ the top 72 bits of the delay line and the flag unmatched, with their reset
 values as init values, left the CRC flags, the FCS lane line and the edit
 and fix selects of that cycle to PDR, which was not completed.
 
-M43 is proved equivalent by the miter ``txts_edit_m43`` (see `Formal
-proofs`_). In that cycle the mutant's flag only changes the FCS lane it
-computes, because the Idle word ends the frame at once, no commit is valid
-and no CRC word is fed. That lane enters the FCS lane line, which is not
-reset, and it is read only by a fix or by the last word of the outgoing CRC,
-neither of which can come from that cycle. The harness therefore asserts
-every register equal except the open flag in the cycle after a reset and
-the entries of the FCS lane line that no fix and no CRC tail will read.
+Since the editor's bound checker gained ``a_edit_state`` with the editor
+proof, ``tb_txts`` kills M43 in the first cycle after reset, because that
+assertion ties the open flag to the checker's record of the frame at stage
+EDIT. Run on the RTL and testbench of commit 7ce29ac, the row fails
+through ``a_edit_state`` at 24,320 ps. No output changes, though. The miter
+``txts_edit_m43`` (see `Formal proofs`_) proves that the mutant's outputs
+equal the editor's in every cycle. In the cycle after reset the mutant's
+flag only changes the FCS lane it computes, because the Idle word ends the
+frame at once, no commit is valid and no CRC word is fed. That lane enters
+the FCS lane line, which is not reset, and it is read only by a fix or by
+the last word of the outgoing CRC, neither of which can come from that
+cycle.
 
 M50 and M51 are killed by the saturation cases of ``tb_servo``, which run
 once with every 64-bit sum of the loops driven above its range and once
@@ -2010,7 +2004,7 @@ M39    ``mto_rxts.v`` 643              control  Killed by the ``RX_MALFORMED`` c
 M40    ``mto_txts_edit.v`` 308         data     Survived, proved equivalent with SAT
 M41    ``mto_txts.v`` 232              control  Killed by a check of ``tb_txts``
 M42    ``mto_txts_edit.v`` 211         data     Killed by a check of ``tb_txts``
-M43    ``mto_txts_edit.v`` 223         data     Survived, proved equivalent with a miter
+M43    ``mto_txts_edit.v`` 223         data     Killed by the ``a_edit_state`` assertion
 M44    ``mto_txts_edit.v`` 218         data     Killed by a check of ``tb_txts``
 M45    ``mto_txts.v`` 97               data     Killed by the ``a_slot_count`` assertion
 M46    ``mto_rxts.v`` 515              data     Killed by a check of ``tb_rxts``
@@ -2027,7 +2021,7 @@ M56    ``mto_regs_decode.v`` 253       control  Killed by the ``a_rx_pop_not_emp
 M57    ``mto_regs.v`` 351              control  Killed by the ``a_step_with_commit`` assertion
 =====  ==============================  =======  ====================================
 
-Of the 48 live rows, 41 are killed, 6 proved equivalent and 1 waived.
+Of the 48 live rows, 42 are killed, 5 proved equivalent and 1 waived.
 
 M04 makes stage 3 of the shared difference pipeline valid during reset.
 That stage leaves reset holding what the arbiter offered three cycles before
@@ -2480,7 +2474,9 @@ Proof              Unit and size               Property
 ``txts_edit_m43``  Two ``mto_txts_edit``, one  The copy whose open flag at stage EDIT
                    with the M43 line           resets high gives the same ``m_data``,
                                                ``m_ctrl`` and ``m_commit`` as the editor
-                                               in every cycle.
+                                               in every cycle. The script makes that
+                                               copy with a renamed module and stops
+                                               unless it differs in exactly that line.
 =================  ==========================  ==========================================
 
 The environment is constrained as follows, and nothing else is assumed:
@@ -2546,6 +2542,13 @@ the induction step the harness also asserts that the unit's frame numbers,
 held bits, slot count, slot ring, quiet bits and norec flag match its list,
 that the editor takes a candidate only for a frame that holds a slot, and
 that the FIFO's head, stage and RAM agree with its level.
+
+The ``txts_edit_m43`` harness drives the editor and its M43 copy with the
+same inputs and asserts that every register of the two is equal, with two
+exceptions. The open flags may differ in the cycle after a reset, and an
+entry of the FCS lane line may differ while no fix and no CRC tail will
+read it. These assertions make the induction close, and the output
+assertions follow from them.
 
 The RX records form in the core domain, where a frame result from the
 result crossing is paired with a merged timestamp from the queue. The

@@ -472,20 +472,6 @@ def verdict(copy, row, rc):
 
 def prove(row, base, copy):
     """Run the row's eqy proof in its copy, gold from the snapshot and gate from the copy."""
-    # Run a miter from the snapshot's proof folder, which makes its own mutant
-    match = re.match(r"equivalent: sby (\S+\.sby)", row["disposition"])
-    if match:
-        config = os.path.join(base, match.group(1))
-        if not os.path.exists(config):
-            log("%s has no %s" % (row["id"], match.group(1)))
-            return False
-        rc, seconds, output, cpu = sh("sby -f -d %s %s prove" % (os.path.join(copy, "sby"), config),
-                                      os.path.dirname(config), 1800)
-        log("%s sby %.0f s wall, %.0f s cpu" % (row["id"], seconds, cpu))
-        with open(os.path.join(copy, "sby.log"), "w") as handle:
-            handle.write(output)
-        return rc == 0 and "DONE (PASS" in output
-
     config = os.path.join(base, "dv", "mutants", row["id"] + ".eqy")
     if not os.path.exists(config):
         log("%s has no %s" % (row["id"], os.path.relpath(config, base)))
