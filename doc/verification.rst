@@ -1915,7 +1915,10 @@ register. An eqy proof must leave the whole loop datapath unmatched, because
 every product of the update sequence passes through the one shared
 multiplier and from there into every loop register. With the servo
 flattened and its reset state as init values, PDR did not finish the first
-of the 1,146 partitions in 10 CPU minutes.
+of the 1,146 partitions in 10 CPU minutes. A SymbiYosys miter of two servos
+(``NUM_PORTS`` = 1, ``DDMTD_LOG2N`` = 10) that asserted equal outputs, state
+and loop registers, and equal setpoints in PLL and HOLD, was stopped without
+a result after 15 minutes of ``abc pdr``.
 
 M40 changes only the reset value of the lane 4 flag of the outgoing CRC,
 which the CRC reads only together with the first-word flag. It is proved
@@ -2629,47 +2632,67 @@ The table gives the last run of each proof on this machine while it was
 shared with other jobs, so wall times are long against CPU times. The three
 TOD rows come from ``dv/formal/run.sh`` on commit 1bf27cc. The ``txts_edit``
 row comes from ``dv/formal/run.sh build txts_edit`` on commit d883575, with
-its prove and cover tasks and both planted faults. The prove and cover
-figures are wall and CPU seconds.
+its prove and cover tasks and both planted faults. The ``txts_edit_m43`` row
+comes from ``dv/formal/run.sh build txts_edit_m43`` and the ``txts_rec`` and
+``rxts_rec`` rows from ``make formal-ci``, both on commit c3dcc68. The prove
+and cover figures are wall and CPU seconds.
 ``make formal-ci`` runs the proofs marked CI, each under three minutes of CPU,
 and ``make formal`` runs all of them.
 
-==============  ========  =====  ============  ==============  ===========  ========================  ===
-Proof           Engine    Depth  Prove         Prove (s)       Cover (s)    Planted fault, caught by  CI
-==============  ========  =====  ============  ==============  ===========  ========================  ===
-``rec_fifo``    yices     12     PASS          3.0 / 1.3       2.7 / 0.9    ``rec_drop_early``        yes
-                                                                            (``a_conserve``),
-                                                                            ``rec_bypass_late``
-                                                                            (``a_track_stage``)
-``sync_word``   abc pdr   none   PASS          14.7 / 6.9      56.8 / 29.3  ``word_twice``            yes
-                                                                            (``a_give_data``)
-``regs``        yices     3      PASS          278.8 / 154.2   10.7 / 4.8   ``regs_apply_at_commit``  yes
-                                                                            (``a_active_holds``),
-                                                                            ``regs_write_pending``
-                                                                            (``a_shadow_frozen``),
-                                                                            both in the induction
-``async_fifo``  abc pdr   none   PASS          553.8 / 365.7   40.5 / 25.9  ``fifo_binary_pointer``   no
-                                                                            (``a_wgray_step``)
-``txts_edit``   bitwuzla  16     PASS          763.2 / 168.9   833.1 /      ``edit_header_octet``     no
-                                                               365.4        (``a_edit_allowed``), in
-                                                                            the induction,
-                                                                            ``edit_leak``
-                                                                            (``a_octet``)
-``tod``         yices     10     PASS          138.3 / 34.8    25.3 / 7.7   ``tod_lost_carry``        yes
-                                                                            (``a_lead_ns``),
-                                                                            ``tod_lost_second``
-                                                                            (``a_advance``)
-``tod_delay``   yices     17     PASS          28.9 / 7.6      24.3 / 7.4   ``tod_short_delay``       yes
-                                                                            (``a_current``)
-``tod_slew``    yices     6      PASS          36.0 / 9.0      7.1 / 2.1    ``tod_slew_no_room``      yes
-                                                                            (``a_share``)
-==============  ========  =====  ============  ==============  ===========  ========================  ===
+=================  ========  =====  ============  ==============  ===========  ========================  ===
+Proof              Engine    Depth  Prove         Prove (s)       Cover (s)    Planted fault, caught by  CI
+=================  ========  =====  ============  ==============  ===========  ========================  ===
+``rec_fifo``       yices     12     PASS          3.0 / 1.3       2.7 / 0.9    ``rec_drop_early``        yes
+                                                                               (``a_conserve``),
+                                                                               ``rec_bypass_late``
+                                                                               (``a_track_stage``)
+``sync_word``      abc pdr   none   PASS          14.7 / 6.9      56.8 / 29.3  ``word_twice``            yes
+                                                                               (``a_give_data``)
+``regs``           yices     3      PASS          278.8 / 154.2   10.7 / 4.8   ``regs_apply_at_commit``  yes
+                                                                               (``a_active_holds``),
+                                                                               ``regs_write_pending``
+                                                                               (``a_shadow_frozen``),
+                                                                               both in the induction
+``async_fifo``     abc pdr   none   PASS          553.8 / 365.7   40.5 / 25.9  ``fifo_binary_pointer``   no
+                                                                               (``a_wgray_step``)
+``txts_edit``      bitwuzla  16     PASS          763.2 / 168.9   833.1 /      ``edit_header_octet``     no
+                                                                  365.4        (``a_edit_allowed``), in
+                                                                               the induction,
+                                                                               ``edit_leak``
+                                                                               (``a_octet``)
+``tod``            yices     10     PASS          138.3 / 34.8    25.3 / 7.7   ``tod_lost_carry``        yes
+                                                                               (``a_lead_ns``),
+                                                                               ``tod_lost_second``
+                                                                               (``a_advance``)
+``tod_delay``      yices     17     PASS          28.9 / 7.6      24.3 / 7.4   ``tod_short_delay``       yes
+                                                                               (``a_current``)
+``tod_slew``       yices     6      PASS          36.0 / 9.0      7.1 / 2.1    ``tod_slew_no_room``      yes
+                                                                               (``a_share``)
+``txts_edit_m43``  bitwuzla  3      PASS          17.7 / 12.1     209.4 /      ``m43_commit_at_reset``   no
+                                                                  147.6        (``a_tail``)
+``txts_rec``       yices     16     PASS          20.9 / 20.5     8.9 / 8.1    ``tx_grant_no_release``   yes
+                                                                               (``a_held``),
+                                                                               ``tx_quiet_wrong_slot``
+                                                                               (``a_conserve``)
+``rxts_rec``       yices     10     PASS          3.4 / 3.4       3.5 / 3.4    ``rx_result_overwrite``   yes
+                                                                               (``a_conserve``),
+                                                                               ``rx_push_general``
+                                                                               (``a_conserve``)
+=================  ========  =====  ============  ==============  ===========  ========================  ===
 
 Every planted fault of the TOD proofs is caught by the base case with a
 trace. ``tod_lost_carry`` drops the fraction carry from the nanoseconds that
 stay within the second, which first shows as a leading TOD at 10^9 ns.
 ``tod_lost_second`` drops the seconds carry of a nanoseconds wrap, which only
 ``a_advance`` sees.
+
+``m43_commit_at_reset`` makes the commit flag of both copies reset high, so
+that the M43 copy patches the Idle word in the cycle after reset.
+``tx_grant_no_release`` stops counting a slot released by an ``m_eof`` in
+the SOF cycle as free, and ``tx_quiet_wrong_slot`` reads the suppression
+flag of the write slot. ``rx_result_overwrite`` lets the pairing stage take
+a new result while it holds one, and ``rx_push_general`` pushes general
+messages into the record FIFO. Each fails in the base case with a trace.
 
 The SystemVerilog checkers bound in simulation hold the same properties as
 concurrent assertions, so every unit test and top-level test checks them too:
