@@ -1922,7 +1922,10 @@ register. An eqy proof must leave the whole loop datapath unmatched, because
 every product of the update sequence passes through the one shared
 multiplier and from there into every loop register. With the servo
 flattened and its reset state as init values, PDR did not finish the first
-of the 1,146 partitions in 10 CPU minutes.
+of the 1,146 partitions in 10 CPU minutes. A SymbiYosys miter of two servos
+(``NUM_PORTS`` = 1, ``DDMTD_LOG2N`` = 10) that asserted equal outputs, state
+and loop registers, and equal setpoints in PLL and HOLD, was stopped without
+a result after 15 minutes of ``abc pdr``.
 
 M40 changes only the reset value of the lane 4 flag of the outgoing CRC,
 which the CRC reads only together with the first-word flag. It is proved
@@ -1940,12 +1943,23 @@ be edited with the FCS and the records as the specification gives them. M43
 survives these cases too (``python3 scripts/mutants.py run M43``). On commit
 f7d1a82 ``make unit-txts`` ends with ``tb_txts: 165401 passed, 0 failed``
 after 129,749 cycles, 502 more than before, and it now writes 2,553 edited
-frames for ``make pcap-check``, which was not run again. It has no proof,
-because the proof must know the Idle word that the reset leaves at stage
-EDIT. A trial with the top 72 bits of the delay line and the flag unmatched,
-with their reset values as init values, showed that SAT cannot prove the CRC
-flags, the FCS lane line and the edit and fix selects of that cycle. Those
-would have to join the unmatched set and go to PDR, which was not completed.
+frames for ``make pcap-check``, which was not run again. An eqy trial with
+the top 72 bits of the delay line and the flag unmatched, with their reset
+values as init values, left the CRC flags, the FCS lane line and the edit
+and fix selects of that cycle to PDR, which was not completed.
+
+Since the editor's bound checker gained ``a_edit_state`` with the editor
+proof, ``tb_txts`` kills M43 in the first cycle after reset, because that
+assertion ties the open flag to the checker's record of the frame at stage
+EDIT. Run on the RTL and testbench of commit 7ce29ac, the row fails
+through ``a_edit_state`` at 24,320 ps. No output changes, though. The miter
+``txts_edit_m43`` (see `Formal proofs`_) proves that the mutant's outputs
+equal the editor's in every cycle. In the cycle after reset the mutant's
+flag only changes the FCS lane it computes, because the Idle word ends the
+frame at once, no commit is valid and no CRC word is fed. That lane enters
+the FCS lane line, which is not reset, and it is read only by a fix or by
+the last word of the outgoing CRC, neither of which can come from that
+cycle.
 
 M50 and M51 are killed by the saturation cases of ``tb_servo``, which run
 once with every 64-bit sum of the loops driven above its range and once
@@ -2000,7 +2014,7 @@ M39    ``mto_rxts.v`` 643              control  Killed by the ``RX_MALFORMED`` c
 M40    ``mto_txts_edit.v`` 308         data     Survived, proved equivalent with SAT
 M41    ``mto_txts.v`` 232              control  Killed by a check of ``tb_txts``
 M42    ``mto_txts_edit.v`` 211         data     Killed by a check of ``tb_txts``
-M43    ``mto_txts_edit.v`` 223         data     Survived ``tb_txts`` and its resets inside an edit, no proof
+M43    ``mto_txts_edit.v`` 223         data     Killed by the ``a_edit_state`` assertion
 M44    ``mto_txts_edit.v`` 218         data     Killed by a check of ``tb_txts``
 M45    ``mto_txts.v`` 97               data     Killed by the ``a_slot_count`` assertion
 M46    ``mto_rxts.v`` 515              data     Killed by a check of ``tb_rxts``
@@ -2017,7 +2031,7 @@ M56    ``mto_regs_decode.v`` 253       control  Killed by the ``a_rx_pop_not_emp
 M57    ``mto_regs.v`` 351              control  Killed by the ``a_step_with_commit`` assertion
 =====  ==============================  =======  ====================================
 
-Of the 48 live rows, 41 are killed, 5 proved equivalent and 1 waived.
+Of the 48 live rows, 42 are killed, 5 proved equivalent and 1 waived.
 
 M04 makes stage 3 of the shared difference pipeline valid during reset.
 That stage leaves reset holding what the arbiter offered three cycles before
@@ -2038,9 +2052,7 @@ reset. On the mutant the dropped Sync supplies its ``ms`` of 1,484 ns, and
 Sync, so the row is killed.
 
 M09 and M35 moved two lines down when ``mto_exch_gate.v`` came to include the
-shared definitions, and both are still killed. M43 survives and has no
-proof, so its ``result`` stays empty and ``make mutants`` leaves it out
-until it has one.
+shared definitions, and both are still killed.
 M27 was run again on the present servo and still survives.
 
 Continuous integration
@@ -2484,6 +2496,23 @@ Proof              Unit and size               Property
                                                (-2 and -1) of a frame that the parser
                                                strobed and whose SOF found
                                                ``cfg_one_step_en`` set.
+``rxts_rec``       ``mto_rxts``,               RX results due a record equal records
+                   ``TS_FIFO_DEPTH`` = 8,      read plus dropped plus held, plus results
+                   core side                   waiting for a timestamp, in flight,
+                                               orphaned or cut by a flush. No pop from
+                                               an empty record FIFO and no write to a
+                                               full one.
+``txts_rec``       ``mto_txts``,               TX frames due a record equal records read
+                   ``TS_FIFO_DEPTH`` = 8       plus dropped plus held plus in flight, and
+                                               equal TX_SEEN plus in flight. No pop from
+                                               an empty record FIFO and no write to a
+                                               full one.
+``txts_edit_m43``  Two ``mto_txts_edit``, one  The copy whose open flag at stage EDIT
+                   with the M43 line           resets high gives the same ``m_data``,
+                                               ``m_ctrl`` and ``m_commit`` as the editor
+                                               in every cycle. The script makes that
+                                               copy with a renamed module and stops
+                                               unless it differs in exactly that line.
 =================  ==========================  ==========================================
 
 The environment is constrained as follows, and nothing else is assumed:
@@ -2502,6 +2531,10 @@ The environment is constrained as follows, and nothing else is assumed:
   four cycles after a word of an open frame that holds header octet 15 and does
   not end it, with an offset of 14, 18 or 22, or of 42 to 90 and 2 past a
   multiple of 4;
+- ``txts_rec`` takes the parser's contract for frames: ``m_eof`` only while
+  a frame is open, and at most three frames open at a time;
+- ``txts_edit_m43`` powers up both copies in the same state and leaves
+  every input free after the first reset;
 - ``sync_word`` and ``async_fifo`` hold both resets until each clock has had
   three edges and then release them for good, so a reset in traffic is left
   to the unit test (``make unit-fifo``), and a flop samples the value of its
@@ -2526,6 +2559,50 @@ cycles. The expected TOD adds the packet, already split into seconds,
 nanoseconds below 10^9 and a fraction with its carry, to the previous TOD.
 This is the same sum as adding the whole increment, but the solver matches it
 to the unit's carries far faster.
+
+The ``txts_rec`` harness keeps its own list of the open frames, in order,
+from ``m_sof`` and ``m_eof``. A frame takes a slot at its SOF when fewer than
+two of the frames that stay open after that cycle's ``m_eof`` hold one. An
+``m_commit`` of the editor marks the newest open frame as edited, unless it
+ends in that cycle, and such a frame is quiet if ``cfg_one_step_norec`` was
+set at its SOF. A frame is due a record when it ends with status OK and an
+event message, holds a slot and is not quiet. The records read and dropped
+are the TX_READ and TX_DROP pulses of ``cnt_inc``, the records held are the
+FIFO level, and a record is in flight in the cycle after its frame's
+``m_eof``. The parser's frame outputs (``m_sof``, ``m_sof_lane``,
+``m_eof``, ``m_status``, ``m_event``, ``m_msg``, ``m_one_step`` and its
+offset) are free in both tasks (Yosys ``cutpoint``), so the proof covers
+every frame sequence within the contract and does not include the parser.
+The editor is the real unit, so its commits come from its own logic. For
+the induction step the harness also asserts that the unit's frame numbers,
+held bits, slot count, slot ring, quiet bits and norec flag match its list,
+that the editor takes a candidate only for a frame that holds a slot, and
+that the FIFO's head, stage and RAM agree with its level.
+
+The ``txts_edit_m43`` harness drives the editor and its M43 copy with the
+same inputs and asserts that every register of the two is equal, with two
+exceptions. The open flags may differ in the cycle after a reset, and an
+entry of the FCS lane line may differ while no fix and no CRC tail will
+read it. These assertions make the induction close, and the output
+assertions follow from them.
+
+The RX records form in the core domain, where a frame result from the
+result crossing is paired with a merged timestamp from the queue. The
+``rxts_rec`` harness proves conservation from the core side of the crossings
+to the record FIFO. A result is due a record when it leaves the result
+crossing outside a flush with status OK and an event message. It is then
+held for pairing, or in flight in the cycle after it was paired, or it was
+orphaned (``res_orphan``, one of the RX_ORPHAN causes) or cut by a flush of
+the crossing while it was held, which the specification counts nowhere.
+The core-side outputs of the three crossings (valid, data and flush of the
+item, result and status FIFOs) are free in both tasks, and the merged
+timestamps and ``fifo_pop`` are inputs, so the proof holds for any order of
+items, timestamps, results and flushes. The RX clock domain, the parser and
+the crossings themselves are therefore not part of it. That every taken SOF
+with an OK event frame gives one result at the crossing is not proved,
+and neither is the pairing by frame number, which ``make unit-rxts``
+checks record by record. The orphaned and cut results are counted from internal signals,
+because RX_ORPHAN also counts lost items and queue entries.
 
 The ``txts_edit`` harness follows every word on the delay line with its own
 record of the frame it belongs to: a frame number counted from ``m_sof``, the
@@ -2559,7 +2636,17 @@ flushed out. ``rec_fifo`` needs 12 cycles for the FIFO state and the picked
 record, ``regs`` 3 cycles for the registered APB decode, and ``txts_edit`` 16
 cycles for the 13-cycle delay line and the frame record that follows it.
 ``txts_edit`` runs on bitwuzla, because yices needed minutes per step for its
-base case. The TOD proofs are deeper than their
+base case. The induction step of ``txts_rec`` closes at depth 3 and fails at depth 2,
+and that of ``rxts_rec`` closes at 2 and fails at 1. Their base cases go
+deeper, to 16 and 10 steps, so that they reach an edited frame whose record
+is suppressed (12 steps) and a paired RX record (7 steps), and every planted
+fault of the two proofs fails there with a trace.
+``txts_edit_m43`` also runs on bitwuzla, at depth 3. Its induction
+step must contain a reset cycle and the cycle after it, where the two open
+flags differ, so that the reset values of the other registers are known
+there. The third step lets the base case reach the registers loaded in that
+cycle. With yices the base case did not finish its second step in 10
+minutes. The TOD proofs are deeper than their
 induction steps need, so that the base case reaches their main property. An
 assertion in a clocked block of a harness is checked one step after the cycle
 it samples. The base case of ``tod`` is therefore 10 steps deep to reach the
@@ -2578,47 +2665,67 @@ The table gives the last run of each proof on this machine while it was
 shared with other jobs, so wall times are long against CPU times. The three
 TOD rows come from ``dv/formal/run.sh`` on commit 1bf27cc. The ``txts_edit``
 row comes from ``dv/formal/run.sh build txts_edit`` on commit d883575, with
-its prove and cover tasks and both planted faults. The prove and cover
-figures are wall and CPU seconds.
+its prove and cover tasks and both planted faults. The ``txts_edit_m43`` row
+comes from ``dv/formal/run.sh build txts_edit_m43`` and the ``txts_rec`` and
+``rxts_rec`` rows from ``make formal-ci``, both on commit c3dcc68. The prove
+and cover figures are wall and CPU seconds.
 ``make formal-ci`` runs the proofs marked CI, each under three minutes of CPU,
 and ``make formal`` runs all of them.
 
-==============  ========  =====  ============  ==============  ===========  ========================  ===
-Proof           Engine    Depth  Prove         Prove (s)       Cover (s)    Planted fault, caught by  CI
-==============  ========  =====  ============  ==============  ===========  ========================  ===
-``rec_fifo``    yices     12     PASS          3.0 / 1.3       2.7 / 0.9    ``rec_drop_early``        yes
-                                                                            (``a_conserve``),
-                                                                            ``rec_bypass_late``
-                                                                            (``a_track_stage``)
-``sync_word``   abc pdr   none   PASS          14.7 / 6.9      56.8 / 29.3  ``word_twice``            yes
-                                                                            (``a_give_data``)
-``regs``        yices     3      PASS          278.8 / 154.2   10.7 / 4.8   ``regs_apply_at_commit``  yes
-                                                                            (``a_active_holds``),
-                                                                            ``regs_write_pending``
-                                                                            (``a_shadow_frozen``),
-                                                                            both in the induction
-``async_fifo``  abc pdr   none   PASS          553.8 / 365.7   40.5 / 25.9  ``fifo_binary_pointer``   no
-                                                                            (``a_wgray_step``)
-``txts_edit``   bitwuzla  16     PASS          763.2 / 168.9   833.1 /      ``edit_header_octet``     no
-                                                               365.4        (``a_edit_allowed``), in
-                                                                            the induction,
-                                                                            ``edit_leak``
-                                                                            (``a_octet``)
-``tod``         yices     10     PASS          138.3 / 34.8    25.3 / 7.7   ``tod_lost_carry``        yes
-                                                                            (``a_lead_ns``),
-                                                                            ``tod_lost_second``
-                                                                            (``a_advance``)
-``tod_delay``   yices     17     PASS          28.9 / 7.6      24.3 / 7.4   ``tod_short_delay``       yes
-                                                                            (``a_current``)
-``tod_slew``    yices     6      PASS          36.0 / 9.0      7.1 / 2.1    ``tod_slew_no_room``      yes
-                                                                            (``a_share``)
-==============  ========  =====  ============  ==============  ===========  ========================  ===
+=================  ========  =====  ============  ==============  ===========  ========================  ===
+Proof              Engine    Depth  Prove         Prove (s)       Cover (s)    Planted fault, caught by  CI
+=================  ========  =====  ============  ==============  ===========  ========================  ===
+``rec_fifo``       yices     12     PASS          3.0 / 1.3       2.7 / 0.9    ``rec_drop_early``        yes
+                                                                               (``a_conserve``),
+                                                                               ``rec_bypass_late``
+                                                                               (``a_track_stage``)
+``sync_word``      abc pdr   none   PASS          14.7 / 6.9      56.8 / 29.3  ``word_twice``            yes
+                                                                               (``a_give_data``)
+``regs``           yices     3      PASS          278.8 / 154.2   10.7 / 4.8   ``regs_apply_at_commit``  yes
+                                                                               (``a_active_holds``),
+                                                                               ``regs_write_pending``
+                                                                               (``a_shadow_frozen``),
+                                                                               both in the induction
+``async_fifo``     abc pdr   none   PASS          553.8 / 365.7   40.5 / 25.9  ``fifo_binary_pointer``   no
+                                                                               (``a_wgray_step``)
+``txts_edit``      bitwuzla  16     PASS          763.2 / 168.9   833.1 /      ``edit_header_octet``     no
+                                                                  365.4        (``a_edit_allowed``), in
+                                                                               the induction,
+                                                                               ``edit_leak``
+                                                                               (``a_octet``)
+``tod``            yices     10     PASS          138.3 / 34.8    25.3 / 7.7   ``tod_lost_carry``        yes
+                                                                               (``a_lead_ns``),
+                                                                               ``tod_lost_second``
+                                                                               (``a_advance``)
+``tod_delay``      yices     17     PASS          28.9 / 7.6      24.3 / 7.4   ``tod_short_delay``       yes
+                                                                               (``a_current``)
+``tod_slew``       yices     6      PASS          36.0 / 9.0      7.1 / 2.1    ``tod_slew_no_room``      yes
+                                                                               (``a_share``)
+``txts_edit_m43``  bitwuzla  3      PASS          17.7 / 12.1     209.4 /      ``m43_commit_at_reset``   no
+                                                                  147.6        (``a_tail``)
+``txts_rec``       yices     16     PASS          20.9 / 20.5     8.9 / 8.1    ``tx_grant_no_release``   yes
+                                                                               (``a_held``),
+                                                                               ``tx_quiet_wrong_slot``
+                                                                               (``a_conserve``)
+``rxts_rec``       yices     10     PASS          3.4 / 3.4       3.5 / 3.4    ``rx_result_overwrite``   yes
+                                                                               (``a_conserve``),
+                                                                               ``rx_push_general``
+                                                                               (``a_conserve``)
+=================  ========  =====  ============  ==============  ===========  ========================  ===
 
 Every planted fault of the TOD proofs is caught by the base case with a
 trace. ``tod_lost_carry`` drops the fraction carry from the nanoseconds that
 stay within the second, which first shows as a leading TOD at 10^9 ns.
 ``tod_lost_second`` drops the seconds carry of a nanoseconds wrap, which only
 ``a_advance`` sees.
+
+``m43_commit_at_reset`` makes the commit flag of both copies reset high, so
+that the M43 copy patches the Idle word in the cycle after reset.
+``tx_grant_no_release`` stops counting a slot released by an ``m_eof`` in
+the SOF cycle as free, and ``tx_quiet_wrong_slot`` reads the suppression
+flag of the write slot. ``rx_result_overwrite`` lets the pairing stage take
+a new result while it holds one, and ``rx_push_general`` pushes general
+messages into the record FIFO. Each fails in the base case with a trace.
 
 The SystemVerilog checkers bound in simulation hold the same properties as
 concurrent assertions, so every unit test and top-level test checks them too:
