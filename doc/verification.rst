@@ -1750,7 +1750,7 @@ Mutation testing
 Mutation testing measures whether the unit testbenches notice real faults in
 the RTL. A mutant is a deliberate one-line fault. It is applied to a copy of
 the tree under ``build/mutants`` and never to ``rtl/``. The table
-``dv/mutants/mutants.csv`` holds 48 live mutants, 23 on control lines and 25
+``dv/mutants/mutants.csv`` holds 49 live mutants, 24 on control lines and 25
 on data lines. A row whose line has left the RTL is marked ``gone`` and stays
 in the table. The table is committed before any mutant is run, and the runs
 fill in only its ``result`` column.
@@ -1894,6 +1894,9 @@ mutant, which eqy rejects.
 The survivors were handled as follows. The lines of M01, M03, M08 and M30
 left the RTL with the reconfiguration work, so those rows are marked
 ``gone``, and a second draw (seed ``1588b``) added M31 to M34, all killed.
+The statement of M03 later returned to ``mto_rxts.v`` with other spacing, so
+the row follows it to line 665 and is killed again, by the ``RX_GENERAL``
+count check of ``tb_rxts``.
 The lines of M16, M19 and M22 left ``mto_exch_gate.v`` when its two outlier
 gates became instances of ``mto_exch_outlier``, so a third draw (seed
 ``1588c``) added M35 to M37. M37 survived the short ``tb_ddmtd`` subset at
@@ -1987,6 +1990,8 @@ Row    Line                            Disposition
 M01    ``mto_servo.v`` 184             Gone (the line left the servo)
 M02    ``mto_exch_diff.v`` 76          Killed by the ``tb_exch`` case with
                                        nanoseconds fields above 2^31
+M03    ``mto_rxts.v`` 665              Killed by the ``RX_GENERAL`` count
+                                       check of ``tb_rxts``
 M04    ``mto_exch_diff.v`` 165         Killed by the ``tb_exch`` case that
                                        leaves a three-cycle reset with every
                                        field at its reset value
@@ -2031,7 +2036,7 @@ M56    ``mto_regs_decode.v`` 253       control  Killed by the ``a_rx_pop_not_emp
 M57    ``mto_regs.v`` 351              control  Killed by the ``a_step_with_commit`` assertion
 =====  ==============================  =======  ====================================
 
-Of the 48 live rows, 42 are killed, 5 proved equivalent and 1 waived.
+Of the 49 live rows, 43 are killed, 5 proved equivalent and 1 waived.
 
 M04 makes stage 3 of the shared difference pipeline valid during reset.
 That stage leaves reset holding what the arbiter offered three cycles before

@@ -76,7 +76,7 @@ checkers are SystemVerilog.
 | `make top-<test>` | one closed-loop test from `dv/tests/ci_tests.txt` or `dv/tests/long_tests.txt` |
 | `make regs` | regenerates the register files from `doc/registers.csv` |
 | `make pcap-check` | writes the one-step frames of `unit-txts` to a pcap file and compares tshark's decode with the model |
-| `make mutants` | runs every mutant of `dv/mutants/mutants.csv` that has a result (47 live rows) on copies under `build/mutants`; `MUTANT_ARGS=--pending` adds the rows not yet run |
+| `make mutants` | runs every mutant of `dv/mutants/mutants.csv` that has a result (49 live rows) on copies under `build/mutants`; `MUTANT_ARGS=--pending` adds the rows not yet run |
 | `make long` | parameter-range and resolution runs of `dv/tests/long_tests.txt`, the full runs of the units in `dv/tests/unit_subsets.txt` and `make cdc-all`, outside CI |
 | `make coverage` | line, branch, toggle and covergroup coverage of the unit benches and CI tests, with a summary per unit, outside CI |
 | `make synth` | ORFS synthesis for ASAP7 with the units kept as hierarchy, and OpenSTA timing at both corners, outside CI |
@@ -141,7 +141,7 @@ with 68 of 68 records per port and direction.
 | Delay_Req table, offset age and candidate channel against the reference model | bit-exact | 13,755 directed checks on commit 11fe854; 335 checks on 24 random streams of 100,000 cycles (L), of which CI runs 4 streams and 295 checks | `unit-exch`, `unit-exchm` |
 | Cells, default build (4 ports, N = 14, depth 16) (S) | | 452,024 cells, 66,459 um2 | `make synth` |
 | Worst setup slack at the slow corner: clk / hclk / rx_clk (S) | >= 0 | +634.3 ps / +63.6 ps / +51.6 ps | `make synth` |
-| Mutants: killed / proved equivalent / waived, of the 48 live rows | at most 2 waived | 42 / 5 / 1, with M43 killed by the editor checker's `a_edit_state` and 9 rows gone; the exchange rows were run again on commit 2106eb4 and M04, M09 and M35 on commit 11fe854, and M50 and M51 were killed on commit f7d1a82 (`scripts/mutants.py run`) | `make mutants` |
+| Mutants: killed / proved equivalent / waived, of the 49 live rows | at most 2 waived | 43 / 5 / 1, with 8 rows gone; M43 is killed by the editor checker's `a_edit_state` and M03, whose line was reformatted, was run again on commit 4598fae; the exchange rows were run again on commit 2106eb4 and M04, M09 and M35 on commit 11fe854, and M50 and M51 were killed on commit f7d1a82 (`scripts/mutants.py run`) | `make mutants` |
 | Proofs by induction: record FIFO conservation and order, TX record conservation, RX record conservation from the result crossing, word synchronizer, active bank snapshot and APB completion, TOD advance, TOD delay line and slew share bound | pass, each planted fault caught | all pass; every planted fault caught, those of the register block only by the induction step | `make formal-ci` |
 | Proofs by induction: async FIFO, one-step editor pass-through and edited octets, M43 output equivalence | pass | all pass | `make formal` |
 | Clock-domain crossings, three shipped builds | none outside a synchronizer or a named bounded crossing | 0 unlisted, and the same 67 crossing ends in each build once the port index is left out; a planted raw-pointer compare is caught | `make cdc-all` (CI runs `make cdc` on the default build) |
