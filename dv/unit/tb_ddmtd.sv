@@ -345,11 +345,19 @@ module tb_ddmtd;
   real    nom_prev    [LANES];
   longint last_edge_fs[LANES];
   longint change_cyc  [LANES];
+  real    lane_jitter [LANES] = '{default: JITTER_FS};
 
   task automatic set_lane(int l, real d);
     lane_d[l]      = d;
     lane_period[l] = real'(T_FS) / (1.0 + d);
     change_cyc[l]  = cyc;
+  endtask
+
+  // Move the next RX edges of lane l to phase phi of the core cycle
+  task automatic set_phase(int l, real phi);
+    real now;
+    now = (nom_next[l] - real'(T0_FS)) / real'(T_FS);
+    nom_next[l] = nom_next[l] + wrap1(phi - now) * real'(T_FS);
   endtask
 
   function automatic bit expect_in_range(int l);
@@ -546,7 +554,7 @@ module tb_ddmtd;
             wait (lane_run[g]);
             nom_next[g] = real'($time) + real'(T_FS);
           end
-          t = longint'(nom_next[g] + JITTER_FS * rnd_gauss());
+          t = longint'(nom_next[g] + lane_jitter[g] * rnd_gauss());
           if (t > $time) #(t - $time);
           rx_clk[g] = 1'b1;
           last_edge_fs[g] = $time;
@@ -555,7 +563,7 @@ module tb_ddmtd;
               ) == 0) begin
             make_item(g, $time);
           end
-          t = longint'(nom_next[g] + 0.5 * lane_period[g] + JITTER_FS * rnd_gauss());
+          t = longint'(nom_next[g] + 0.5 * lane_period[g] + lane_jitter[g] * rnd_gauss());
           if (t > $time) #(t - $time);
           rx_clk[g]   = 1'b0;
           nom_prev[g] = nom_last[g];
@@ -620,6 +628,26 @@ module tb_ddmtd;
     return (l == 4) ? 3 : 2;
   endfunction
 
+  // Saturated count value and long idle cases, kept by the monitor
+  localparam int SAT_LANE = 0;
+  localparam int IDLE_LANE = 2;
+  bit     sat_watch = 1'b0;
+  longint sat_n = 0;
+  longint sat_bad = 0;
+  bit     idle_expected = 1'b0;
+  longint idle_fdet_cyc = -1;
+
+  // Clamp case state, kept by the monitor
+  localparam int CL_LANE = 1;
+  bit                   cl_watch = 1'b0;
+  longint               cl_sample_cyc = -1;
+  longint               cl_cross_cyc = -1;
+  logic   [        1:0] cl_quarter;
+  int                   cl_tag = -1;
+  longint               cl_out_cyc = -1;
+  logic   [`MTO_TS_W-1:0] cl_out_ts;
+  bit                   cl_out_coarse;
+
   task automatic check(input bit cond, input string what);
     if (cond) begin
       passed++;
@@ -649,11 +677,28 @@ module tb_ddmtd;
       end
     end
     t_c = real'(T0_FS + cyc * T_FS);
+
+    // Count the saturated detector values and the last value of the idle lane
+    if (sat_watch && fdet_valid_l[SAT_LANE]) begin
+      sat_n++;
+      if (fdet_l[SAT_LANE] != 32'h8000_0000) sat_bad++;
+    end
+    if (fdet_valid_l[IDLE_LANE]) idle_fdet_cyc = cyc;
+
+    // Note the samples of the clamp lane and its first drop from the first to the last quarter
+    if (ph_sample_l[CL_LANE]) cl_sample_cyc = cyc;
+    if (cl_watch) begin
+      if (cl_cross_cyc < 0 && cl_quarter == 2'b00 && ph_l[CL_LANE][31:30] == 2'b11)
+        cl_cross_cyc = cyc;
+      cl_quarter = ph_l[CL_LANE][31:30];
+    end
+
     if (cyc >= STOP_CYC - 100 && cyc < RUN_CYC && stopped_l[3] && stop_seen_cyc < 0) begin
       stop_seen_cyc = cyc;
     end
     for (int l = 0; l < LANES; l++) begin
       if (stopped_l[l] && cyc > 1000 && (l != 3 || cyc < STOP_CYC || cyc > RUN_CYC + 10) &&
+          !(l == IDLE_LANE && idle_expected) &&
           !(l == 3 && stop_expected) && !(sweep_on && l < L16))
         false_stop++;
     end
@@ -742,6 +787,11 @@ module tb_ddmtd;
         bit                     cyc_ok;
         real                    err_ps;
         logic   [`MTO_TS_W-1:0] ts;
+        if (l == CL_LANE && cl_tag >= 0 && cl_out_cyc < 0 && int'(mts_tag[l]) == cl_tag) begin
+          cl_out_cyc    = cyc;
+          cl_out_ts     = mts_ts[l];
+          cl_out_coarse = mts_coarse[l];
+        end
         // Count items passed over without an output as missing
         while (it_chk[l] < it_drv[l] && int'(mts_tag[l]) != it_tag[l][it_chk[l] % RING] &&
                cyc > it_m[l][it_chk[l] % RING] + MERGE_LAT + 1) begin
@@ -1038,6 +1088,221 @@ module tb_ddmtd;
     rejoin_report("helper reset");
   endtask
 
+  // Clamped merge of a first-quarter item. Lane 1 runs at d = 0 without
+  // jitter, so its beat edges, samples and crossings repeat every 1024 core
+  // cycles. A step of its RX phase from +0.015 to -0.085 cycles leaves a
+  // residual of -0.1, of which alpha = 1/4 takes the tracked phase below zero
+  // at the next sample without setting it outright. A first step finds the
+  // cycle of that sample after a reference sample. The second step repeats it
+  // with an item of the falling copy whose phases of cycles m - 1 and m lie on
+  // either side of the drop, so its phase must be clamped to 0.
+  localparam int BEAT10 = 1024;
+  localparam real CL_HIGH = 0.015;
+  localparam real CL_LOW = -0.085;
+  localparam int CL_STEP_AT = 100;
+  localparam int CL_SETTLE = 60;
+  localparam real CL_TOL = 0.003;
+  localparam int CL_PUSH_AT = 8;
+
+  task automatic wait_sample();
+    longint seen;
+    longint limit;
+    seen  = cl_sample_cyc;
+    limit = cyc + 4 * BEAT10;
+    while (cl_sample_cyc == seen && cyc < limit) @(posedge clk);
+  endtask
+
+  function automatic bit clamp_near(real phi);
+    return fabs(wrap1(real'(ph_l[CL_LANE]) / 4294967296.0 - phi)) < CL_TOL;
+  endfunction
+
+  // Wait for two samples in a row that leave the tracked phase near phi.
+  // The alpha-beta loop rings for about 30 beats after a 0.1-cycle step.
+  task automatic clamp_settle(real phi);
+    int near;
+    near = 0;
+    for (int k = 0; k < CL_SETTLE && near < 2; k++) begin
+      wait_sample();
+      wait_cycle(cyc + 2);
+      if (clamp_near(phi)) near++;
+      else near = 0;
+    end
+  endtask
+
+  // Step lane 1 down a fixed time after a sample, return the reference sample
+  task automatic clamp_step(output longint ref_cyc);
+    wait_sample();
+    ref_cyc = cl_sample_cyc;
+    wait_cycle(ref_cyc + CL_STEP_AT);
+    cl_cross_cyc = -1;
+    set_phase(CL_LANE, CL_LOW);
+  endtask
+
+  task automatic clamp_return();
+    longint ref_cyc;
+    wait_sample();
+    ref_cyc = cl_sample_cyc;
+    wait_cycle(ref_cyc + CL_STEP_AT);
+    set_phase(CL_LANE, CL_HIGH);
+    clamp_settle(CL_HIGH);
+  endtask
+
+  task automatic fall_clamp();
+    longint limit;
+    longint ref_cyc;
+    longint offset;
+    longint due;
+    longint base;
+    longint m;
+    int     w;
+    logic [`MTO_TS_W-1:0] expected;
+
+    // Hold lane 1 at d = 0 and phase +0.015 without jitter
+    fd_from[CL_LANE]     = longint'(1) << 62;
+    lane_jitter[CL_LANE] = 0.0;
+    set_lane(CL_LANE, 0.0);
+    set_phase(CL_LANE, CL_HIGH);
+    $display("[%0d] clamp: lane 1 at d = 0 and phase %0.3f without jitter", cyc, CL_HIGH);
+    limit = cyc + 40_000;
+    while (!ph_ok_l[CL_LANE] && cyc < limit) @(posedge clk);
+    clamp_settle(CL_HIGH);
+    cl_quarter = ph_l[CL_LANE][31:30];
+    cl_watch   = 1'b1;
+    check(ph_ok_l[CL_LANE] && clamp_near(CL_HIGH), $sformatf(
+          "clamp: lane 1 tracks phase %0.3f (ph 0x%08h)", CL_HIGH, ph_l[CL_LANE]));
+
+    // Find the sample that takes the tracked phase below zero
+    clamp_step(ref_cyc);
+    wait_cycle(ref_cyc + 3 * BEAT10);
+    offset = cl_cross_cyc - ref_cyc;
+    $display("[%0d] clamp: first step after the sample of cycle %0d, phase dropped at cycle %0d", cyc,
+             ref_cyc, cl_cross_cyc);
+    check(cl_cross_cyc > ref_cyc + CL_STEP_AT && ph_ok_l[CL_LANE], $sformatf(
+          "clamp: a 0.1-cycle step takes the tracked phase below zero and keeps ph_ok (%0d cycles after the sample)",
+          offset));
+    clamp_return();
+    check(ph_ok_l[CL_LANE] && clamp_near(CL_HIGH), $sformatf(
+          "clamp: lane 1 back at phase %0.3f (ph 0x%08h)", CL_HIGH, ph_l[CL_LANE]));
+
+    // Repeat the step with an item of cnt_fall = due - 17, sent in the first quarter
+    clamp_step(ref_cyc);
+    due  = ref_cyc + offset;
+    base = due - 17;
+    m    = base + 1;
+    w    = it_wr[CL_LANE] % RING;
+    it_drive[CL_LANE][w] = base + CL_PUSH_AT;
+    it_m[CL_LANE][w]     = m;
+    it_fs[CL_LANE][w]    = T0_FS + m * T_FS + longint'(CL_HIGH * real'(T_FS));
+    it_phi[CL_LANE][w]   = CL_HIGH;
+    it_rise[CL_LANE][w]  = cnt_of(m);
+    it_fall[CL_LANE][w]  = cnt_of(base);
+    it_tag[CL_LANE][w]   = tag_next[CL_LANE];
+    cl_tag               = tag_next[CL_LANE];
+    cl_out_cyc           = -1;
+    tag_next[CL_LANE]    = (tag_next[CL_LANE] + 1) % 16;
+    last_drive[CL_LANE]  = base + CL_PUSH_AT;
+    it_wr[CL_LANE]       = it_wr[CL_LANE] + 1;
+    wait_cycle(due + MERGE_LAT + 20);
+    $display("[%0d] clamp: second step after the sample of cycle %0d, phase dropped at cycle %0d, item of cycle %0d out at %0d",
+             cyc, ref_cyc, cl_cross_cyc, m, cl_out_cyc);
+    check(cl_cross_cyc == due, $sformatf("clamp: the second step drops the phase in cycle %0d (seen %0d)",
+          due, cl_cross_cyc));
+
+    // The merge must clamp the phase of cycle m to 0
+    expected = mto_model_pkg::merge_timestamp(tod_of(m), 32'd0);
+    check(cl_out_cyc == m + MERGE_LAT && !cl_out_coarse && cl_out_ts == expected, $sformatf(
+          "clamp: first-quarter item merged at TOD(m) with phase 0 (ts %0h, expected %0h, coarse %0b)",
+          cl_out_ts, expected, cl_out_coarse));
+    cl_watch = 1'b0;
+    cl_tag   = -1;
+    set_lane(CL_LANE, 0.0);
+    lane_jitter[CL_LANE] = JITTER_FS;
+  endtask
+
+  // Lane 0 at -3000 ppm lies beyond the count range of the detector, since
+  // (S - 2^14) x 2^26 is about -3.3e9 at N = 10. Every count value must then
+  // be the saturated 0x8000_0000.
+  task automatic fdet_floor();
+    fd_from[SAT_LANE] = longint'(1) << 62;
+    set_lane(SAT_LANE, -3000.0e-6);
+    wait_cycle(cyc + 20_000);
+    sat_watch = 1'b1;
+    wait_cycle(cyc + 3 * 16_384);
+    sat_watch = 1'b0;
+    check(sat_n >= 2 && sat_bad == 0, $sformatf(
+          "lane 0 at -3000 ppm: %0d count values, %0d of them not 0x8000_0000", sat_n, sat_bad));
+  endtask
+
+  // Stop lane 2 so that stopped rises about 40 cycles after a window ends,
+  // inside the 128 cycles that hold the verdict of that window, and keep it
+  // stopped for 70,000 cycles, longer than the 14-bit counts of helper cycles
+  // since the last edge and of the beat age can hold. The verdict of the cut
+  // window must not give a count value, and the port must regain its phase
+  // at d = 0 after the restart.
+  localparam longint WIN10 = 16_384;
+  localparam int IDLE_CYC = 70_000;
+
+  task automatic long_idle();
+    longint window_end;
+    longint restart;
+    longint limit;
+    window_end = WIN_BASE + ((cyc - WIN_BASE) / WIN10 + 2) * WIN10;
+    wait_cycle(window_end - 68 + 40);
+    idle_expected        = 1'b1;
+    lane_run[IDLE_LANE]  = 1'b0;
+    set_lane(IDLE_LANE, 0.0);
+    fd_from[IDLE_LANE]   = longint'(1) << 62;
+    $display("[%0d] idle: lane 2 stopped, window ends at %0d", cyc, window_end);
+    wait_cycle(window_end + 300);
+    check(stopped_l[IDLE_LANE] && idle_fdet_cyc < window_end, $sformatf(
+          "idle: no count value from the window cut by the stop (last value at %0d)",
+          idle_fdet_cyc));
+    wait_cycle(window_end - 28 + IDLE_CYC);
+    check(stopped_l[IDLE_LANE] && !ph_ok_l[IDLE_LANE] && !in_range_l[IDLE_LANE],
+          "idle: lane 2 still stopped, without phase or range");
+    lane_run[IDLE_LANE] = 1'b1;
+    restart = cyc;
+    wait_cycle(cyc + 200);
+    idle_expected = 1'b0;
+    check(!stopped_l[IDLE_LANE], "idle: restarted RX clock clears stopped");
+    limit = restart + 4 * WIN10;
+    while (!ph_ok_l[IDLE_LANE] && cyc < limit) @(posedge clk);
+    check(ph_ok_l[IDLE_LANE] && in_range_l[IDLE_LANE], $sformatf(
+          "idle: lane 2 regains its phase %0d cycles after the restart", cyc - restart));
+  endtask
+
+  // A deglitch window of 1 on clean beats. The window must outlast the
+  // glitch zone, so every N=10 lane runs without jitter, and each beat edge
+  // is then a single transition. Lanes 1 and 2 at d = 0 must keep their
+  // phase as accurate as with the usual window.
+  task automatic short_window();
+    real e;
+    real worst;
+    bit  kept;
+    for (int l = 0; l < P10; l++) lane_jitter[l] = 0.0;
+    dgl_win10 = 16'd1;
+    $display("[%0d] window: DGL_WIN of the N=10 ports set to 1", cyc);
+    wait_cycle(cyc + 8 * BEAT10);
+    worst = 0.0;
+    kept  = 1'b1;
+    repeat (4 * BEAT10) begin
+      foreach (lane_jitter[l]) begin
+        if (l == CL_LANE || l == IDLE_LANE) begin
+          e = fabs(wrap1(real'(ph_l[l]) / 4294967296.0 - true_phase(l, real'($time)))) *
+              real'(T_FS) / 1000.0;
+          if (e > worst) worst = e;
+          kept = kept && ph_ok_l[l];
+        end
+      end
+      @(posedge clk);
+    end
+    check(kept && worst < PH_MAX_PS, $sformatf(
+          "window: lanes 1 and 2 keep ph_ok with DGL_WIN = 1, phase error max %0.2f ps", worst));
+    dgl_win10 = 16'd64;
+    wait_cycle(cyc + 4 * BEAT10);
+    for (int l = 0; l < P10; l++) lane_jitter[l] = JITTER_FS;
+  endtask
+
   // Sweep the N=16 lanes from -30 to +30 ppm. The points cover the alias
   // side behind the helper, the no-beat band around d = -2^-N, both edges
   // of the tracker range and the FLL start points of +-20 ppm.
@@ -1294,6 +1559,12 @@ module tb_ddmtd;
     if ($test$plusargs("short")) begin
       long_stop();
       helper_reset();
+      fork
+        fall_clamp();
+        fdet_floor();
+        long_idle();
+      join
+      short_window();
       check(carries > 20, $sformatf("merged timestamps carried into the seconds %0d times", carries
             ));
       check(false_stop == 0, $sformatf("no running port flagged as stopped (%0d cycles)", false_stop
@@ -1317,6 +1588,12 @@ module tb_ddmtd;
     wait_cycle(END14 - 100);
     check(ph_ok_l[3] && in_range_l[3], "restarted port regains its phase");
     long_stop();
+    fork
+      fall_clamp();
+      fdet_floor();
+      long_idle();
+    join
+    short_window();
 
     // N=14 tracking and timestamps
     lost = 0;

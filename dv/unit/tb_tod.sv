@@ -829,6 +829,11 @@ module tb_tod;
           next_step   = 44001;
           step_amount = SEC_UNIT - (lead % SEC_UNIT) - 128'sd200 * NS_UNIT;
         end
+        46000: begin
+          $display("tb_tod: step back by 1 ns, whose ns field with the increment passes one second");
+          next_step   = 46001;
+          step_amount = -NS_UNIT;
+        end
         default: ;
       endcase
       // Change the widths while a pulse is high
