@@ -788,6 +788,11 @@ module tb_tod;
           next_pstep   = 32500;
           pstep_amount = 64'hC000_0000_0000_0000;
         end
+        33000: begin
+          $display("tb_tod: pending step that saturates low with negative shares in flight");
+          next_pstep   = 33000;
+          pstep_amount = 64'h8000_0000_0000_0000;
+        end
         40000: begin
           $display("tb_tod: pending step of 0.3 ns");
           next_pstep   = 40000;
