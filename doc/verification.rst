@@ -1604,111 +1604,168 @@ and 55                         form the XOR masks of the localparams at
 branch taken                   records of one port are at least 9 cycles apart,
                                so at most one increment is ever held and the
                                clamp is defensive.
+``mto_ddmtd_fdet.v`` line 61,  The RX count of a window held at its maximum of
+branch taken                   2^(N+6) - 1. The window lasts 2^(N+4) core
+                               cycles, so the RX clock would have to run four
+                               times faster than ``clk``.
+``mto_servo.v`` line 341       The default arm of the multiplier result case.
+                               The multiplier is started only in the eight
+                               multiply steps, and the sequence ends at step 63,
+                               long before the next epoch restarts it.
+``mto_servo_mul.v`` line 125,  A gain shift below -32. ``mto_regs`` refuses a
+branch taken                   commit with a gain shift outside -32 to 63, so no
+                               such gain reaches the multiplier.
+``mto_servo_ref.v`` line 185   ``ph_gap`` held at 15. The update that counts 8
+                               enters holdover and the next update clears the
+                               count, so ``ph_gap`` never passes 8.
+``mto_servo_ref.v`` line 192   ``ofs_gap`` held at 65,535. This takes 65,535 PLL
+                               epochs without an offset with ``EXCH_TIMEOUT`` at
+                               0, which is 0.17 s at N = 10 and longer than any
+                               run.
+``mto_ddmtd_deglitch.v`` line  The run length held at 0xFFFF. The run counts
+40, branch taken               only up to ``DGL_WIN``, whose register range ends
+                               at 4095.
+``mto_ddmtd_phase.v`` line     The age of an accepted edge held at its maximum
+105, branch taken              when it is staged. The age passes 65,531 half
+                               cycles only when the glitch zone of the edge
+                               lasts over 32,000 helper cycles, which with 5 ps
+                               rms of RX jitter needs a beat period of several
+                               million helper cycles next to the no-beat band,
+                               longer than any run.
+``mto_tod_slew.v`` line 77,    Cp raised to 1. ``SLEW_MAX`` x 2^(15-N) is below
+branch taken                   1 only at N = 16 with ``SLEW_MAX`` = 1, and the
+                               measured builds have N = 10 or 14.
 =============================  ==================================================
 
 Results
 ~~~~~~~
 
-The figures below are the output of ``scripts/cov_summary.py`` over the data
-files of the runs listed in the next table. Each run was made with its own
-``make build/cov/unit-<name>.dat`` or ``make build/cov/top-<test>.dat``, one
-build or run at a time on one core shared with other jobs. The RTL is that of
-commit ``e7f2e65``, and the testbenches, reference model and coverage scripts
-are those of commit ``1bd3b7d``, which changes no RTL.
+The first whole ``make coverage`` was started with two jobs
+(``nice -n 5 taskset -c 0-4 make -j2 coverage``) on a shared core. The
+instrumented top-level builds come from commit ``7ce29ac``. The ``tb_ddmtd``
+and ``tb_tod`` data come from the testbenches of commits ``f2f582f`` and
+``95a1211``, made again with ``make build/cov/unit-ddmtd.dat`` and
+``make build/cov/unit-tod.dat`` after the cases below were added. None of
+the three commits changes the RTL. When this section was written the run had
+not ended, so the table is the output of ``scripts/cov_summary.py`` over the
+20 data files that had been written by then.
 
-===========================  ==========================================
-Run                          Result
-===========================  ==========================================
-``unit-ddmtd`` (``+short``)  ``tb_ddmtd: 61 passed, 0 failed``
-``unit-exch``                ``tb_exch: 13455 passed, 0 failed``
-``unit-exchm``               ``tb_exchm: 336 passed, 0 failed``
-``unit-fifo``                ``tb_fifo: 138654 passed, 0 failed``
-``unit-parser``              ``tb_parser: 268790 passed, 0 failed``
-``unit-regs``                ``tb_regs: 7687 passed, 0 failed``
-``unit-rxts``                ``tb_rxts: 71216 passed, 0 failed``
-``unit-servo``               ``tb_servo: 203 passed, 0 failed``
-``unit-tod``                 ``tb_tod: 719980 passed, 0 failed``
-``unit-txts``                ``tb_txts: 164833 passed, 0 failed``
-``top-exch_faults_2step``    ``exch_faults_2step: 63 passed, 0 failed``
-``top-irq_sources``          ``irq_sources: 133 passed, 0 failed``
-``top-lock_p20_2step``       ``lock_p20_2step: 28 passed, 0 failed``
-``top-loss_link``            ``loss_link: 24 passed, 0 failed``
-``top-reconfig_refused``     ``reconfig_refused: 37 passed, 0 failed``
-===========================  ==========================================
+=============================  ==========================================
+Run                            Result
+=============================  ==========================================
+``unit-ddmtd`` (``+short``)    ``tb_ddmtd: 72 passed, 0 failed``
+``unit-tod``                   ``tb_tod: 719973 passed, 0 failed``
+``top-align_step``             ``align_step: 15 passed, 0 failed``
+``top-dreq_rate_2step``        ``dreq_rate_2step: 30 passed, 0 failed``
+``top-lock_p20_2step``         ``lock_p20_2step: 28 passed, 0 failed``
+``top-lock_slow_sync``         ``lock_slow_sync: 11 passed, 0 failed``
+``top-loss_exch_timeout``      ``loss_exch_timeout: 24 passed, 0 failed``
+``top-loss_link``              ``loss_link: 24 passed, 0 failed``
+``top-loss_phase``             ``loss_phase: 24 passed, 0 failed``
+``top-loss_rx_clock``          ``loss_rx_clock: 25 passed, 0 failed``
+``top-loss_rx_range``          ``loss_rx_range: 25 passed, 0 failed``
+``top-reconfig_asym``          ``reconfig_asym: 27 passed, 0 failed``
+``top-reconfig_commit_loss``   ``reconfig_commit_loss: 35 passed, 0 failed``
+``top-reconfig_ffw_limit``     ``reconfig_ffw_limit: 32 passed, 0 failed``
+``top-reconfig_gain``          ``reconfig_gain: 23 passed, 0 failed``
+``top-reconfig_refused``       ``reconfig_refused: 37 passed, 0 failed``
+``top-reconfig_rollover``      ``reconfig_rollover: 30 passed, 0 failed``
+``top-reconfig_rx_lat``        ``reconfig_rx_lat: 27 passed, 0 failed``
+``top-reconfig_switchover``    ``reconfig_switchover: 37 passed, 0 failed``
+``top-reconfig_tx_lat``        ``reconfig_tx_lat: 28 passed, 0 failed``
+=============================  ==========================================
 
-======  ===============  ================  =======================  ===============
+======  ===============  ================  =======================  ==============
 Group   Line             Branch            Toggle                   Bins
-======  ===============  ================  =======================  ===============
-common  86/86 (100.0%)   144/144 (100.0%)  11,408/13,468 (84.7%)
-ddmtd   74/74 (100.0%)   187/194 (96.4%)   15,794/16,560 (95.4%)    15/16 (93.8%)
-exch    67/67 (100.0%)   150/150 (100.0%)  23,616/24,404 (96.8%)    6/6 (100.0%)
-fifo                                                                6/6 (100.0%)
-parser                                                              79/79 (100.0%)
-regs    72/72 (100.0%)   162/162 (100.0%)  26,775/27,916 (95.9%)    46/46 (100.0%)
-rxts    27/27 (100.0%)   44/44 (100.0%)    4,623/4,730 (97.7%)
-servo   115/118 (97.5%)  109/110 (99.1%)   16,519/16,836 (98.1%)    16/16 (100.0%)
-stamp                                                               5/5 (100.0%)
-tod     47/47 (100.0%)   75/78 (96.2%)     14,123/15,448 (91.4%)
-txts    25/25 (100.0%)   74/74 (100.0%)    7,423/7,758 (95.7%)
-all     513/516 (99.4%)  945/956 (98.8%)   120,281/127,120 (94.6%)  173/174 (99.4%)
-======  ===============  ================  =======================  ===============
+======  ===============  ================  =======================  ==============
+common  83/85 (97.6%)    137/142 (96.5%)   622/622 (100.0%)
+ddmtd   74/74 (100.0%)   188/188 (100.0%)  15,821/16,560 (95.5%)    16/16 (100.0%)
+exch    63/69 (91.3%)    149/152 (98.0%)                            5/6 (83.3%)
+fifo                                                                2/6 (33.3%)
+parser                                                              34/79 (43.0%)
+regs    62/72 (86.1%)    143/162 (88.3%)                            21/46 (45.7%)
+rxts    27/27 (100.0%)   44/44 (100.0%)
+servo   108/113 (95.6%)  104/108 (96.3%)                            10/16 (62.5%)
+stamp                                                               4/5 (80.0%)
+tod     47/47 (100.0%)   76/76 (100.0%)    14,141/15,448 (91.5%)
+txts    23/25 (92.0%)    68/74 (91.9%)
+all     487/512 (95.1%)  909/946 (96.1%)   30,584/32,630 (93.7%)    92/174 (52.9%)
+======  ===============  ================  =======================  ==============
 
-Of the 174 covergroup bins, 173 were hit. The bin not hit is
-``cg_ddmtd_fall.x_outcome_arrival.clamped_x_first_quarter``. The line and
-branch figures leave out the exclusions listed above. Toggle points come from
-the unit testbenches only, because the top-level builds are made without
-toggle coverage.
+The summary left out 148 line and branch points at the 18 excluded lines.
+Toggle points come from the unit testbenches only, so the toggle column holds
+``mto_ddmtd``, ``mto_tod`` and the common blocks they use. The ``ddmtd``
+group has every line, branch and bin, including the clamped first-quarter
+bin of ``cg_ddmtd_fall``, and the ``tod`` group every line and branch.
 
 What was not measured
 ~~~~~~~~~~~~~~~~~~~~~
 
-The full ``tb_ddmtd`` run of ``make long`` was started with coverage and
-stopped after 1.4 million of its 14.7 million core cycles, because it would
-have held the shared core for about two hours. The ``ddmtd`` figures come from
-the ``+short`` subset and the top-level tests.
-
-Only five of the 35 CI tests were run, ``top-exch_faults_2step``,
-``top-irq_sources``, ``top-lock_p20_2step``, ``top-loss_link`` and
-``top-reconfig_refused``, all in the ``P1_N10_D16`` build. That instrumented
-build took 34 min on the shared core and ``top-lock_p20_2step`` 10 min. The
-other 30 CI tests were not run, and neither were the builds ``P4_N10_D16`` and
-``P4_N14_D16`` that seven of them need. ``tb_servo_smoke`` was not run, so it
-is not in the table. The figures are therefore those of ten unit testbenches
-and five closed-loop tests, not of the whole CI set.
+The figures of ``exch``, ``fifo``, ``parser``, ``regs``, ``servo``,
+``stamp``, ``txts`` and ``common`` are low because their unit testbenches
+had not run yet. The run had still to make 17 of the 35 CI tests (the
+``P4_N10_D16`` tests other than ``top-reconfig_switchover``, the
+``P4_N14_D16`` test ``top-merge_preset_n14`` and the ``P1_N10_D16`` tests
+from ``top-lock_m20_1step`` to ``top-exch_timeout_2step``) and the unit
+testbenches other than ``tb_ddmtd`` and ``tb_tod``. The holes those groups
+show in the table above have not been judged. The full ``tb_ddmtd`` run of
+``make long`` has no coverage data.
 
 ``mto_top.v`` holds only instances and has no line or branch point, so it has
-no row. Every other RTL file has data. The 90 % of the lines and branches that
-the requirements ask for is reached in every group, but it has been measured
-without most of the CI tests.
+no row.
 
 Open holes
 ~~~~~~~~~~
 
-These points were not reached by the runs above. None of them was excluded,
-because no proof or argument that they are unreachable has been written.
-
-===================================  =====================================================================
-Point                                What it is
-===================================  =====================================================================
-``mto_ddmtd_deglitch.v`` 40, branch  Run length held at its maximum of 0xFFFF
-``mto_ddmtd_deglitch.v`` 71, branch  A deglitch window of 0 or 1 (``DGL_WIN``)
-``mto_ddmtd_fdet.v`` 56, branch      Frequency detector accumulator saturated
-``mto_ddmtd_fdet.v`` 122, branch     RX clock found stopped while the hold count runs
-``mto_ddmtd_fdet.v`` 233, branch     Beat age held at its maximum (no beat for that long)
-``mto_ddmtd_phase.v`` 33, branch     Cycles since the last edge held at the maximum
-``mto_ddmtd_tracker.v`` 123, branch  Tracker seed from an ``fdet`` of 0x8000_0000
-``mto_exch_chan.v`` 136, branch      ?
-``mto_servo.v`` 339, line            Default arm of the multiplier result case (a result outside its slot)
-``mto_servo_mul.v`` 125, branch      Gain shift below -32, clamped to zero
-``mto_servo_ref.v`` 185, line        Phase sample gap count held at its maximum
-``mto_servo_ref.v`` 192, line        Offset gap count held at its maximum
-``mto_tod.v`` 263, branch            Step whose nanoseconds reach one second, carried into the seconds
-``mto_tod_slew.v`` 77, branch        Pending step cap shifted to zero and raised to 1
-``mto_tod_slew.v`` 264, branch       Lead pending step saturated
-===================================  =====================================================================
+Every hole of the earlier measurement on commit ``1bd3b7d`` in ``mto_ddmtd*``,
+``mto_servo*`` and ``mto_tod*`` is now either reached by a case below or
+listed among the exclusions. ``mto_tod_slew.v`` line 264 (the pending step
+export saturated low) was a hole of that measurement too, because the
+earlier ``tb_tod`` steps of -2^63 and -2^62 started from a large positive
+pending step and never saturated. No hole of the ``ddmtd`` and ``tod``
+groups is left.
 
 Cases added for holes
 ~~~~~~~~~~~~~~~~~~~~~
+
+The first whole run added four cases at the end of the ``tb_ddmtd`` subset
+and of its full run, and two steps to ``tb_tod``.
+
+The clamped merge of a first-quarter item (``cg_ddmtd_fall``) needs the
+tracked phase to drop across zero between the push of an item and its merge
+cycle, which a steady phase never does. Lane 1 of the N = 10 block runs at
+d = 0 without jitter at phase +0.015, so its samples repeat every 1024 core
+cycles. A step of its RX phase to -0.085 leaves a residual of -0.1, and a
+quarter of it takes the tracked phase to about -0.01 at the next sample
+without setting it outright. A first step finds the cycle of that sample
+after a reference sample. After the tracker has settled again, a second step
+is made at the same point of the beat with one item whose ``cnt_fall`` lies
+17 cycles before the predicted sample, pushed while the phase is still in the
+first quarter. The testbench checks that the phase drops in the predicted
+cycle and that the item leaves in cycle m + 22, not coarse, with exactly
+``merge_timestamp(TOD(m), 0)`` of the reference model.
+
+Lane 0 moves to -3000 ppm, beyond the count range of the detector, and every
+count value it gives must be 0x8000_0000. This also reaches the tracker seed
+from that value. Lane 2 is stopped so that ``stopped`` rises about 40 cycles
+after a window ends, inside the 128 cycles that hold its verdict, and stays
+stopped for 70,000 cycles, longer than the 14-bit counts of helper cycles
+since the last edge and of the detector's beat age can hold. The
+window cut by the stop must give no count value, and the lane must regain its
+phase at d = 0 after the restart. The last case sets ``DGL_WIN`` of the N = 10
+block to 1 with every N = 10 lane free of jitter, and lanes 1 and 2 must keep
+``ph_ok`` with a phase error below 33.5 ps. A window of 1 with the usual 5 ps
+of jitter is shorter than the glitch zone, and there the helper-side checker
+``a_no_overwrite`` reports a phase word overwritten before the crossing took
+it.
+
+``tb_tod`` steps the TOD back by 1 ns near its end. The nanosecond field of
+that step is 999,999,999, so with the increment of the cycle the sum passes
+one second and is carried into the seconds before the TOD is added. A third
+pending step of -2^63, after the two that leave the pending step near
+-2^62, saturates it low while negative shares are still in flight, so the
+exported lead value saturates low as well. Both are checked against the
+model of the testbench in every cycle.
 
 ``tb_rxts`` sends 600 PTP messages that are too short for their
 messageType, after its other cases and over Ethernet, IPv4 and IPv6 in turn,
@@ -2122,12 +2179,14 @@ subset keeps every kind of check of its full run. The servo, register and
 TX timestamping benches run in under a minute at ``-O0``, so they are not
 split.
 
-The ``tb_ddmtd`` subset (``+short``) ends after the helper reset, near cycle
-510,000 (1.30 ms simulated and 61 checks, against 37.6 ms and 115 checks in
-full). It holds the N = 10 phases with held, swept and out-of-range
-offsets, the N = 14 range and detector results, the stopped and restarted RX
-clock, the long stop, the helper reset and the closing checks on seconds
-carries, false stops, Gray codes and merged timestamps. The full run adds
+The ``tb_ddmtd`` subset (``+short``) ends after the coverage cases that
+follow the helper reset, near cycle 645,000 (1.65 ms simulated and 72 checks
+on commit f2f582f, against 37.6 ms and 115 checks in full on commit 179a1fd,
+before those cases). It holds the N = 10 phases with held, swept and
+out-of-range offsets, the N = 14 range and detector results, the stopped and
+restarted RX clock, the long stop, the helper reset, the coverage cases and
+the closing checks on seconds carries, false stops, Gray codes and merged
+timestamps. The full run adds
 the N = 14 phase error and timestamps, every N = 16 result and the N = 16
 detector sweep.
 

@@ -144,7 +144,7 @@ with 68 of 68 records per port and direction.
 | Proofs by induction: record FIFO conservation and order, word synchronizer, active bank snapshot and APB completion, TOD advance, TOD delay line and slew share bound | pass, each planted fault caught | all pass; every planted fault caught, those of the register block only by the induction step | `make formal-ci` |
 | Proofs by induction: async FIFO, one-step editor pass-through and edited octets | pass | both pass | `make formal` |
 | Clock-domain crossings, three shipped builds | none outside a synchronizer or a named bounded crossing | 0 unlisted, and the same 67 crossing ends in each build once the port index is left out; a planted raw-pointer compare is caught | `make cdc-all` (CI runs `make cdc` on the default build) |
-| Line and branch coverage of the RTL | 90 % | 99.4 % of the lines (513 of 516) and 98.8 % of the branches (945 of 956) with 10 listed exclusions, 173 of 174 covergroup bins, from 10 unit testbenches (`tb_ddmtd` as its `+short` subset) and 5 of the 35 CI tests (`top-exch_faults_2step`, `top-irq_sources`, `top-lock_p20_2step`, `top-loss_link`, `top-reconfig_refused`) on commit 1bd3b7d. The other CI tests were not run | `make build/cov/unit-<name>.dat`, `make build/cov/top-<test>.dat` |
+| Line and branch coverage of the RTL | 90 % | First whole `make coverage` not yet ended: over the 20 data files written so far (`tb_ddmtd` `+short` and `tb_tod` from commits f2f582f and 95a1211, 18 of the 35 CI tests from commit 7ce29ac, same RTL), 95.1 % of the lines (487 of 512) and 96.1 % of the branches (909 of 946) with 18 listed exclusions, 92 of 174 covergroup bins. The `ddmtd` and `tod` groups reach every line and branch and `ddmtd` every bin; the other groups still lack their unit testbenches | `make coverage`, `make build/cov/unit-<name>.dat`, `make build/cov/top-<test>.dat` |
 | Flop bits, default build | | 86,188 (86,716 before the parse result trim) | `make synth-flops` |
 | Unit layout at one port, N = 14, depth 8 | setup and hold >= 0 at both corners, 0 DRC | `mto_ddmtd` signed off (worst setup +32.8 ps, worst hold +12.1 ps, Gray copy bounds +20.3 ps minimum and +32.8 ps maximum, 0 hold buffers, 0 DRC) on commit 6712ff5; `mto_tod` (setup +27.9 ps, hold +11.6 ps) and `mto_regs` (setup +61.3 ps, hold +9.6 ps, 291 hold buffers) signed off with 0 DRC on commit c36ae99, timed with the constraints of 3314064; the other four units have not completed a run | `make layout UNIT=<unit>`, `make layout-report` |
 | CI wall time, 8 cores | 45 min | 41 min on six cores (`taskset -c 2-7`), commit 6bb0298, empty HOME, beside the end of the two-core run; all 46 test targets, 47 mutant rows, 6 proofs, the crossing check and 2,553 pcap frames passing | `.ci/run` |
@@ -176,5 +176,5 @@ Tests listed in `dv/tests/known_fail.txt` are expected to fail, and
 | One-step editor proof | `txts_edit` proves which octets the editor can change, with the allowed octets derived from the parser's outputs, but not the values written into them, which only `make unit-txts` and `make pcap-check` check. It assumes the parser's output contract, which the bound checker asserts in simulation but no proof covers. |
 | CI time on two cores | The two-core run took 96 min against the target of about 80 min, with the other six cores busy, so it has about 24 min of margin to the 120-minute landing limit. Its largest parts are the tests (97.8 min of CPU time, of which the three top-level builds take about 38) and the mutants (69 min of CPU time, the register rows the most, because each recompiles most of its bench). The proofs run one after the other in a single process (9.3 min). Running the proofs in parallel, one top-level build fewer and cheaper mutant rebuilds are the next steps. |
 | Crossing check | `make cdc` works on word-level cells, so a crossing into one bit of an arithmetic cell is listed for every bit it drives. Data input ports are not tied to a clock, because Yosys does not read the SDC, so only reset inputs count as sources. Whether the bounded delays hold is left to timing. |
-| Coverage | `make coverage` has still not run as a whole. Ten unit testbenches and 5 of the 35 CI tests were measured one at a time, with `tb_ddmtd` as its `+short` subset. `tb_servo_smoke`, the other CI tests and the `P4_N10_D16` and `P4_N14_D16` builds have no coverage data. Eleven branches and three lines of `mto_ddmtd*`, `mto_servo*` and `mto_tod*` are not reached, most of them counters held at their maximum, and the `cg_ddmtd_fall` bin of a clamped first-quarter item is not hit. |
+| Coverage | The first whole `make coverage` had not ended when the figures were taken. 17 of the 35 CI tests and nine unit testbenches (all but `tb_ddmtd` and `tb_tod`) had no data yet, so the holes of `exch`, `fifo`, `parser`, `regs`, `servo`, `txts` and the common blocks have not been judged. `tb_ddmtd` is measured as its `+short` subset only. |
 | RTL review items left open | Four paths put a wide compare or negation in front of a wide add in one cycle and are not pipelined. Synthesized alone and timed without wires, the `mto_ddmtd_merge` seconds carry has 1,316.5 ps of slack, the `mto_tod_pulse` half carry 1,731.0 ps and the tracker's two chained adds 892.7 ps, and the servo clamps sit in a unit whose worst path had 634.3 ps in the last whole-design synthesis. None of these margins has been seen after layout. |
