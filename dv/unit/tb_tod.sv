@@ -788,6 +788,11 @@ module tb_tod;
           next_pstep   = 32500;
           pstep_amount = 64'hC000_0000_0000_0000;
         end
+        33000: begin
+          $display("tb_tod: pending step that saturates low with negative shares in flight");
+          next_pstep   = 33000;
+          pstep_amount = 64'h8000_0000_0000_0000;
+        end
         40000: begin
           $display("tb_tod: pending step of 0.3 ns");
           next_pstep   = 40000;
@@ -828,6 +833,11 @@ module tb_tod;
           $display("tb_tod: step to just before a second with the slew running");
           next_step   = 44001;
           step_amount = SEC_UNIT - (lead % SEC_UNIT) - 128'sd200 * NS_UNIT;
+        end
+        46000: begin
+          $display("tb_tod: step back by 1 ns, whose ns field with the increment passes one second");
+          next_step   = 46001;
+          step_amount = -NS_UNIT;
         end
         default: ;
       endcase
