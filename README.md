@@ -174,5 +174,6 @@ Tests listed in `dv/tests/known_fail.txt` are expected to fail, and
 | `make synth` with the unit hierarchy | The target now keeps the units as hierarchy and prints a table per unit, and its SDC and timing script find pins through the unit boundaries. It has not completed a run since that change, so there is no per-unit cell and area table yet (`make synth-flops` gives flop bits per unit). |
 | One-step editor proof | `txts_edit` proves which octets the editor can change, with the allowed octets derived from the parser's outputs, but not the values written into them, which only `make unit-txts` and `make pcap-check` check. It assumes the parser's output contract, which the bound checker asserts in simulation but no proof covers. |
 | CI time on two cores | The two-core run of commit ed85f52 took 96 min against the target of about 80 min, with the other six cores busy, so it has about 24 min of margin to the 120-minute landing limit. Its largest parts were the tests (97.8 min of CPU time, of which the three top-level builds take about 38) and the mutants (69 min of CPU time, the register rows the most). Since then `tb_regs` is built without Verilator's logic deduplication, which cut its build from 145 s to 78 s of CPU time and rows M05 and M21 from 120 s to 31 s and 33 s each, and the proof tasks run in parallel. With two jobs `make formal-ci` took 431 s of CPU time and 512 s wall, against 385 s and 643 s one task at a time, both on a loaded machine. The whole two-core run has not been timed again. The top-level builds spend nearly all their time in the C++ compiler, and none of them can serve the tests of another, because `merge_preset_n14` is the only N = 14 case and the `P4_N10_D16` tests need four ports. |
+| Deglitch window below the glitch zone | The register accepts any `DGL_WIN` from 1 to 4095, but the window must be longer than the glitch zone of the beat edges (`doc/spec.rst`, DDMTD sampling). With `DGL_WIN` = 1 and 5 ps rms RX jitter, a lane at +26 ppm at N = 10 made the bound checker's `a_no_overwrite` fire in `tb_ddmtd`: the deglitcher accepted more than one edge per beat, and a phase word was overwritten before `mto_sync_word` took it. Nothing refuses such a window, so the `tb_ddmtd` case with a window of 1 runs without jitter. |
 | Crossing check | `make cdc` works on word-level cells, so a crossing into one bit of an arithmetic cell is listed for every bit it drives. Data input ports are not tied to a clock, because Yosys does not read the SDC, so only reset inputs count as sources. Whether the bounded delays hold is left to timing. |
 | Coverage | The first whole `make coverage` had not ended when the figures were taken. 17 of the 35 CI tests and nine unit testbenches (all but `tb_ddmtd` and `tb_tod`) had no data yet, so the holes of `exch`, `fifo`, `parser`, `regs`, `servo`, `txts` and the common blocks have not been judged. `tb_ddmtd` is measured as its `+short` subset only. |
