@@ -140,7 +140,7 @@ elab:
 	@bash syn/elab_check.sh $(BUILD)/elab/yosys.log
 
 # SymbiYosys proofs, with covers and planted faults, and the share CI runs
-FORMAL_CI := rec_fifo sync_word regs tod tod_delay tod_slew txts_rec rxts_rec
+FORMAL_CI := rec_fifo sync_word regs tod tod_delay tod_slew txts_rec rxts_rec rxts_sof
 FORMAL    := $(FORMAL_CI) async_fifo txts_edit txts_edit_m43
 
 formal:

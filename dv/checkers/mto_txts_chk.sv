@@ -26,7 +26,11 @@ module mto_txts_chk (
     input logic                    event_msg,
     input logic                    rec_valid_next,
     input logic                    bad_next,
-    input logic [             1:0] slot_quiet_reg
+    input logic [             1:0] slot_quiet_reg,
+    input logic                    cfg_one_step_norec,
+    input logic                    rec_valid_reg,
+    input logic [`MTO_LEVEL_W-1:0] fifo_level,
+    input logic [             3:0] cnt_inc
 );
 
   logic [1:0] open_cnt;
@@ -131,6 +135,93 @@ module mto_txts_chk (
         commit && norec_reg
     ));
   end
+
+  // Follow the open frames in order, oldest in entry 0, each with its slot,
+  // its edit and the norec value at its SOF
+  localparam int OPEN_MAX = 3;
+
+  logic [1:0] list_cnt;
+  logic       list_held  [OPEN_MAX];
+  logic       list_quiet [OPEN_MAX];
+  logic       list_norec [OPEN_MAX];
+  logic       kept_held  [OPEN_MAX];
+  logic       kept_quiet [OPEN_MAX];
+  logic       kept_norec [OPEN_MAX];
+  logic       list_ends;
+  logic [1:0] kept_cnt;
+  logic [1:0] slots_used;
+
+  always_comb begin
+    list_ends = eof && list_cnt != 0;
+    kept_cnt  = list_cnt - 2'(list_ends);
+    for (int k = 0; k < OPEN_MAX; k++) begin
+      kept_held[k]  = list_ends ? (k + 1 < OPEN_MAX ? list_held[k+1] : 1'b0) : list_held[k];
+      kept_quiet[k] = list_ends ? (k + 1 < OPEN_MAX ? list_quiet[k+1] : 1'b0) : list_quiet[k];
+      kept_norec[k] = list_ends ? (k + 1 < OPEN_MAX ? list_norec[k+1] : 1'b0) : list_norec[k];
+    end
+    slots_used = '0;
+    for (int k = 0; k < OPEN_MAX; k++) if (k < kept_cnt && kept_held[k]) slots_used++;
+  end
+
+  // Count frames due a record at their end, and the record FIFO pulses
+  logic        due;
+  int unsigned due_cnt;
+  int unsigned seen_cnt;
+  int unsigned read_cnt;
+  int unsigned drop_cnt;
+  assign due = list_ends && list_held[0] && status == `MTO_PST_OK && event_msg && !list_quiet[0];
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      list_cnt <= '0;
+      for (int k = 0; k < OPEN_MAX; k++) begin
+        list_held[k]  <= 1'b0;
+        list_quiet[k] <= 1'b0;
+        list_norec[k] <= 1'b0;
+      end
+      due_cnt  <= 0;
+      seen_cnt <= 0;
+      read_cnt <= 0;
+      drop_cnt <= 0;
+    end else begin
+      for (int k = 0; k < OPEN_MAX; k++) begin
+        list_held[k]  <= kept_held[k];
+        list_quiet[k] <= kept_quiet[k];
+        list_norec[k] <= kept_norec[k];
+      end
+      if (commit && kept_cnt != 0 && kept_held[kept_cnt-1]) begin
+        list_quiet[kept_cnt-1] <= kept_norec[kept_cnt-1];
+      end
+      if (sof) begin
+        list_held[kept_cnt]  <= slots_used < 2;
+        list_quiet[kept_cnt] <= 1'b0;
+        list_norec[kept_cnt] <= cfg_one_step_norec;
+      end
+      list_cnt <= kept_cnt + 2'(sof);
+      due_cnt  <= due_cnt + 32'(due);
+      seen_cnt <= seen_cnt + 32'(cnt_inc[0]);
+      drop_cnt <= drop_cnt + 32'(cnt_inc[1]);
+      read_cnt <= read_cnt + 32'(cnt_inc[2]);
+    end
+  end
+
+  // Frames due equal records read, dropped, held and in flight
+  a_conserve :
+  assert property (@(posedge clk) disable iff (rst)
+      due_cnt == read_cnt + drop_cnt + 32'(fifo_level) + 32'(rec_valid_reg))
+  else
+    $error(
+        "TX records: %0d due, %0d read, %0d dropped, %0d held, %0d in flight",
+        due_cnt,
+        read_cnt,
+        drop_cnt,
+        fifo_level,
+        rec_valid_reg
+    );
+
+  a_offered :
+  assert property (@(posedge clk) disable iff (rst) due_cnt == seen_cnt + 32'(rec_valid_reg))
+  else $error("TX records: %0d due, %0d seen, %0d in flight", due_cnt, seen_cnt, rec_valid_reg);
 
   c_record_suppressed :
   cover property (@(posedge clk) disable iff (rst)
@@ -595,30 +686,34 @@ module mto_txts_edit_chk (
 endmodule
 
 bind mto_txts mto_txts_chk u_txts_chk (
-    .clk           (clk),
-    .rst           (rst),
-    .sof_num_reg   (sof_num_reg),
-    .eof_num_reg   (eof_num_reg),
-    .held_reg      (held_reg),
-    .slot_cnt_reg  (slot_cnt_reg),
-    .grant         (grant),
-    .release_slot  (release_slot),
-    .sof           (sof),
-    .sof_lane      (sof_lane),
-    .tod_la_gen    (tod_la_gen),
-    .tod_la_pstep  (tod_la_pstep),
-    .m_rec_valid   (m_rec_valid),
-    .m_rec         (m_rec),
-    .wrap_ts       (wrap_ts),
-    .sum_valid_reg (sum_valid_reg),
-    .commit        (commit),
-    .norec_reg     (norec_reg),
-    .eof           (eof),
-    .status        (status),
-    .event_msg     (event_msg),
-    .rec_valid_next(rec_valid_next),
-    .bad_next      (bad_next),
-    .slot_quiet_reg(slot_quiet_reg)
+    .clk               (clk),
+    .rst               (rst),
+    .sof_num_reg       (sof_num_reg),
+    .eof_num_reg       (eof_num_reg),
+    .held_reg          (held_reg),
+    .slot_cnt_reg      (slot_cnt_reg),
+    .grant             (grant),
+    .release_slot      (release_slot),
+    .sof               (sof),
+    .sof_lane          (sof_lane),
+    .tod_la_gen        (tod_la_gen),
+    .tod_la_pstep      (tod_la_pstep),
+    .m_rec_valid       (m_rec_valid),
+    .m_rec             (m_rec),
+    .wrap_ts           (wrap_ts),
+    .sum_valid_reg     (sum_valid_reg),
+    .commit            (commit),
+    .norec_reg         (norec_reg),
+    .eof               (eof),
+    .status            (status),
+    .event_msg         (event_msg),
+    .rec_valid_next    (rec_valid_next),
+    .bad_next          (bad_next),
+    .slot_quiet_reg    (slot_quiet_reg),
+    .cfg_one_step_norec(cfg_one_step_norec),
+    .rec_valid_reg     (rec_valid_reg),
+    .fifo_level        (fifo_level),
+    .cnt_inc           (cnt_inc)
 );
 
 bind mto_txts_edit mto_txts_edit_chk u_txts_edit_chk (
