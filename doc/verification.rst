@@ -2218,7 +2218,7 @@ a machine shared with other jobs.
 =====================================  ===================  ===================
 Step                                   Before, CPU (wall)   After, CPU (wall)
 =====================================  ===================  ===================
-``make formal-ci`` (2 jobs after)     385 s (643 s)        431 s (512 s)
+``make formal-ci`` (2 jobs after)      385 s (643 s)        431 s (512 s)
 ``tb_regs`` build, cold cache          145 s (184 s)        78 s (162 s)
 Mutant row M05, build and run          120 s                31 s
 Mutant row M21, build and run          119 s                33 s
@@ -2447,7 +2447,9 @@ fault in ``dv/formal/mutants.txt`` that is applied to a copy of the RTL under
 ``build/formal/mutants`` and must make the proof fail. ``dv/formal/run.sh``
 runs the prove task, the cover task and the planted faults of each proof as
 separate tasks, ``FORMAL_JOBS`` at a time (every core by default), and prints
-the line of each task as it ends. It stops a task after ``FORMAL_TIMEOUT``
+the line of each task as it ends. For a planted fault the line names the
+first assertion that fails in the base-case trace, or in the induction step
+when the base case has none. It stops a task after ``FORMAL_TIMEOUT``
 seconds (1800 by default) and writes ``build/formal/summary.txt`` in the
 order of the proofs.
 
@@ -2507,6 +2509,15 @@ Proof              Unit and size               Property
                                                orphaned or cut by a flush. No pop from
                                                an empty record FIFO and no write to a
                                                full one.
+``rxts_sof``       ``mto_rxts``, RX side       Every taken SOF gives one SFD item write
+                                               in the next cycle and, once its frame
+                                               has ended, one result write, both with
+                                               the frame number of the SOF. Each write
+                                               is accepted, refused in a flush or
+                                               refused outside one. A frame that was not
+                                               taken sends a status exactly when it is
+                                               BAD_FCS, ABORT, RUNT or MALFORMED, or OK
+                                               and too close to the last taken SOF.
 ``txts_rec``       ``mto_txts``,               TX frames due a record equal records read
                    ``TS_FIFO_DEPTH`` = 8       plus dropped plus held plus in flight, and
                                                equal TX_SEEN plus in flight. No pop from
@@ -2536,8 +2547,9 @@ The environment is constrained as follows, and nothing else is assumed:
   four cycles after a word of an open frame that holds header octet 15 and does
   not end it, with an offset of 14, 18 or 22, or of 42 to 90 and 2 past a
   multiple of 4;
-- ``txts_rec`` takes the parser's contract for frames: ``m_eof`` only while
-  a frame is open, and at most three frames open at a time;
+- ``txts_rec`` and ``rxts_sof`` take the parser's contract for frames:
+  ``m_eof`` only while a frame is open, and at most three frames open at a
+  time;
 - ``txts_edit_m43`` powers up both copies in the same state and leaves
   every input free after the first reset;
 - ``sync_word`` and ``async_fifo`` hold both resets until each clock has had
@@ -2591,6 +2603,30 @@ entry of the FCS lane line may differ while no fix and no CRC tail will
 read it. These assertions make the induction close, and the output
 assertions follow from them.
 
+The ``rxts_sof`` harness covers the RX side of ``mto_rxts``, from the
+parser's frame outputs to the write ports of the SFD, result and status
+crossings. It keeps its own list of the open frames, in order, with whether
+each was taken, whether it kept the spacing and its frame number. An SOF is
+taken when neither the SFD nor the result crossing is in flush and the last
+taken SOF is at least 9 cycles back, and the harness numbers the taken SOFs
+from ``rx_rst`` on its own. It counts the taken SOFs and, for both the SFD
+items and the results, the writes accepted, refused in a flush and refused
+outside one, and proves that the taken SOFs equal the item writes plus the
+one item due in the next cycle, and equal the result writes plus the one due
+in the next cycle plus the taken frames still open. Every item and result
+must carry the frame number of its SOF, so the pairing key is proved to
+leave the RX side intact. The parser's frame outputs and the write side of
+the two crossings (``s_ready`` and ``s_flush``) are free in both tasks (Yosys
+``cutpoint``), so a write may be refused in any cycle, and the crossings and
+the core side drop out of the proof. For the induction step the harness also
+asserts that the unit's open count, taken and spacing bits, frame counter and
+spacing counter match its own. The proof stops at the crossings. That a
+write is refused only in a flush is not proved here, because it depends on
+the FIFO depth and on how fast the core side reads, and ``a_sfd_no_overflow``
+and ``a_res_no_overflow`` check it in simulation. The crossing itself is
+proved by ``async_fifo`` with both resets released for good, so a flush in
+traffic is left to ``make unit-fifo``.
+
 The RX records form in the core domain, where a frame result from the
 result crossing is paired with a merged timestamp from the queue. The
 ``rxts_rec`` harness proves conservation from the core side of the crossings
@@ -2602,11 +2638,12 @@ the crossing while it was held, which the specification counts nowhere.
 The core-side outputs of the three crossings (valid, data and flush of the
 item, result and status FIFOs) are free in both tasks, and the merged
 timestamps and ``fifo_pop`` are inputs, so the proof holds for any order of
-items, timestamps, results and flushes. The RX clock domain, the parser and
-the crossings themselves are therefore not part of it. That every taken SOF
-with an OK event frame gives one result at the crossing is not proved,
-and neither is the pairing by frame number, which ``make unit-rxts``
-checks record by record. The orphaned and cut results are counted from internal signals,
+items, timestamps, results and flushes. The parser and the crossings are
+therefore not part of either RX proof, and the two proofs meet only through
+``async_fifo``, which proves in-order delivery without a reset in traffic.
+That a result leaving the crossing is paired with the merged timestamp of
+its own frame is not proved, and ``make unit-rxts`` checks it record by
+record. The orphaned and cut results are counted from internal signals,
 because RX_ORPHAN also counts lost items and queue entries.
 
 The ``txts_edit`` harness follows every word on the delay line with its own
@@ -2642,10 +2679,11 @@ record, ``regs`` 3 cycles for the registered APB decode, and ``txts_edit`` 16
 cycles for the 13-cycle delay line and the frame record that follows it.
 ``txts_edit`` runs on bitwuzla, because yices needed minutes per step for its
 base case. The induction step of ``txts_rec`` closes at depth 3 and fails at depth 2,
-and that of ``rxts_rec`` closes at 2 and fails at 1. Their base cases go
-deeper, to 16 and 10 steps, so that they reach an edited frame whose record
-is suppressed (12 steps) and a paired RX record (7 steps), and every planted
-fault of the two proofs fails there with a trace.
+and those of ``rxts_rec`` and ``rxts_sof`` close at 2 and fail at 1. Their
+base cases go deeper, to 16, 10 and 14 steps, so that they reach an edited
+frame whose record is suppressed (12 steps), a paired RX record (7 steps)
+and the end of a second taken frame, which comes at least 9 cycles after the
+first, and every planted fault of the three proofs fails there with a trace.
 ``txts_edit_m43`` also runs on bitwuzla, at depth 3. Its induction
 step must contain a reset cycle and the cycle after it, where the two open
 flags differ, so that the reset values of the other registers are known
@@ -2730,7 +2768,10 @@ that the M43 copy patches the Idle word in the cycle after reset.
 the SOF cycle as free, and ``tx_quiet_wrong_slot`` reads the suppression
 flag of the write slot. ``rx_result_overwrite`` lets the pairing stage take
 a new result while it holds one, and ``rx_push_general`` pushes general
-messages into the record FIFO. Each fails in the base case with a trace.
+messages into the record FIFO. ``rx_stale_open_frame`` also counts the taken
+bits of frames that have already ended when it numbers a result, and
+``rx_take_in_flush`` takes an SOF while the result crossing is in flush.
+Each fails in the base case with a trace.
 
 The SystemVerilog checkers bound in simulation hold the same properties as
 concurrent assertions, so every unit test and top-level test checks them too:
@@ -2747,7 +2788,11 @@ and ``a_valid_is_pulse`` in ``mto_sync_word_chk``, ``a_wgray_step``,
 ``a_edit_fields``, ``a_front_state``, ``a_front_idx``, ``a_edit_state``,
 ``a_cand``, ``a_job``, ``a_commit``, ``a_line_offset``, ``a_job_frame``,
 ``a_commit_frame``, ``a_commit_long`` and ``a_stale`` in
-``mto_txts_edit_chk``. The same checker asserts the parser contract that
+``mto_txts_edit_chk``, ``a_conserve`` and ``a_offered`` of ``txts_rec`` in
+``mto_txts_chk``, and ``a_conserve``, ``a_offered`` and ``a_in_flight`` of
+``rxts_rec`` and ``a_items``, ``a_results``, ``a_item_frame`` and
+``a_result_frame`` of ``rxts_sof`` in ``mto_rxts_chk``. These checkers keep
+the same counters and open frame lists as the harnesses. The same checker asserts the parser contract that
 ``txts_edit`` assumes (``a_sof_start`` and ``a_strobe_frame``), so every test
 that runs the TX path checks the assumption against the real parser. The word
 count of the word synchronizer and the word order of the asynchronous FIFO are

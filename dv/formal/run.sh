@@ -74,7 +74,12 @@ mutant_job() {
     UNKNOWN) result=killed-induction ;;
     *) result="survived($status)" ;;
   esac
-  caught=$(grep -o 'Assert failed in [^ ]*: [a-z_.]*' "$copy/run.log" | head -1 | awk '{print $NF}')
+  # Name the assertion of the base-case trace ahead of the induction step's,
+  # because the two engines run side by side and either can log first
+  caught=$({
+    grep 'basecase: .*Assert failed in' "$copy/run.log"
+    grep 'induction: .*Assert failed in' "$copy/run.log"
+  } | head -1 | grep -o 'Assert failed in [^ ]*: [a-z_.]*' | awk '{print $NF}')
   printf '%-24s %-8s %-8s %8s %8s %s\n' "$proof" "$name" "$result" "$wall" "$cpu" "$caught"
   [[ $result == killed* ]]
 }
