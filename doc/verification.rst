@@ -2792,9 +2792,13 @@ and ``a_valid_is_pulse`` in ``mto_sync_word_chk``, ``a_wgray_step``,
 ``mto_txts_chk``, and ``a_conserve``, ``a_offered`` and ``a_in_flight`` of
 ``rxts_rec`` and ``a_items``, ``a_results``, ``a_item_frame`` and
 ``a_result_frame`` of ``rxts_sof`` in ``mto_rxts_chk``. These checkers keep
-the same counters and open frame lists as the harnesses. The same checker asserts the parser contract that
-``txts_edit`` assumes (``a_sof_start`` and ``a_strobe_frame``), so every test
-that runs the TX path checks the assumption against the real parser. The word
+the same counters and open frame lists as the harnesses. The parser
+contracts that the proofs assume are asserted there too, in
+``mto_txts_edit_chk`` for ``txts_edit`` (``a_sof_start`` and
+``a_strobe_frame``) and in ``mto_txts_chk`` and ``mto_rxts_chk`` for
+``txts_rec`` and ``rxts_sof`` (``a_open_bound``, ``a_pend_range`` and
+``a_eof_open``), so every test that runs a path checks the assumption
+against the real parser. The word
 count of the word synchronizer and the word order of the asynchronous FIFO are
 not checked in simulation, because a reset in traffic may legally deliver or
 drop a word in flight.

@@ -75,9 +75,9 @@ mutant_job() {
     *) result="survived($status)" ;;
   esac
   # Name the assertion of the base-case trace ahead of the induction step's,
-  # because the two engines run side by side and either can log first
+  # because the two engines of smtbmc run side by side and either can log first
   caught=$({
-    grep 'basecase: .*Assert failed in' "$copy/run.log"
+    grep 'Assert failed in' "$copy/run.log" | grep -v 'induction: '
     grep 'induction: .*Assert failed in' "$copy/run.log"
   } | head -1 | grep -o 'Assert failed in [^ ]*: [a-z_.]*' | awk '{print $NF}')
   printf '%-24s %-8s %-8s %8s %8s %s\n' "$proof" "$name" "$result" "$wall" "$cpu" "$caught"
