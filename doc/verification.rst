@@ -2710,7 +2710,8 @@ TOD rows come from ``dv/formal/run.sh`` on commit 1bf27cc. The ``txts_edit``
 row comes from ``dv/formal/run.sh build txts_edit`` on commit d883575, with
 its prove and cover tasks and both planted faults. The ``txts_edit_m43`` row
 comes from ``dv/formal/run.sh build txts_edit_m43`` and the ``txts_rec`` and
-``rxts_rec`` rows from ``make formal-ci``, both on commit c3dcc68. The prove
+``rxts_rec`` rows from ``make formal-ci``, both on commit c3dcc68, and the
+``rxts_sof`` row from ``make formal-ci`` on commit bb3eeec. The prove
 and cover figures are wall and CPU seconds.
 ``make formal-ci`` runs the proofs marked CI, each under three minutes of CPU,
 and ``make formal`` runs all of them.
@@ -2754,6 +2755,10 @@ Proof              Engine    Depth  Prove         Prove (s)       Cover (s)    P
                                                                                (``a_conserve``),
                                                                                ``rx_push_general``
                                                                                (``a_conserve``)
+``rxts_sof``       yices     14     PASS          19.6 / 15.3     3.3 / 3.2    ``rx_stale_open_frame``   yes
+                                                                               (``a_result_frame``),
+                                                                               ``rx_take_in_flush``
+                                                                               (``a_gap``)
 =================  ========  =====  ============  ==============  ===========  ========================  ===
 
 Every planted fault of the TOD proofs is caught by the base case with a
