@@ -142,7 +142,7 @@ with 68 of 68 records per port and direction.
 | Cells, default build (4 ports, N = 14, depth 16) (S) | | 452,024 cells, 66,459 um2 | `make synth` |
 | Worst setup slack at the slow corner: clk / hclk / rx_clk (S) | >= 0 | +634.3 ps / +63.6 ps / +51.6 ps | `make synth` |
 | Mutants: killed / proved equivalent / waived, of the 49 live rows | at most 2 waived | 43 / 5 / 1, with 8 rows gone; M43 is killed by the editor checker's `a_edit_state` and M03, whose line was reformatted, was run again on commit 4598fae; the exchange rows were run again on commit 2106eb4 and M04, M09 and M35 on commit 11fe854, and M50 and M51 were killed on commit f7d1a82 (`scripts/mutants.py run`) | `make mutants` |
-| Proofs by induction: record FIFO conservation and order, TX record conservation, RX record conservation from the result crossing, word synchronizer, active bank snapshot and APB completion, TOD advance, TOD delay line and slew share bound | pass, each planted fault caught | all pass; every planted fault caught, those of the register block only by the induction step | `make formal-ci` |
+| Proofs by induction: record FIFO conservation and order, TX record conservation, RX record conservation from the result crossing, RX items and results from each taken SOF to the crossings, word synchronizer, active bank snapshot and APB completion, TOD advance, TOD delay line and slew share bound | pass, each planted fault caught | all pass; every planted fault caught, those of the register block only by the induction step | `make formal-ci` |
 | Proofs by induction: async FIFO, one-step editor pass-through and edited octets, M43 output equivalence | pass | all pass | `make formal` |
 | Clock-domain crossings, three shipped builds | none outside a synchronizer or a named bounded crossing | 0 unlisted, and the same 67 crossing ends in each build once the port index is left out; a planted raw-pointer compare is caught | `make cdc-all` (CI runs `make cdc` on the default build) |
 | Line and branch coverage of the RTL | 90 % | First whole `make coverage` not yet ended: over the 20 data files written so far (`tb_ddmtd` `+short` and `tb_tod` from commits f2f582f and 95a1211, 18 of the 35 CI tests from commit 7ce29ac, same RTL), 95.1 % of the lines (487 of 512) and 96.1 % of the branches (909 of 946) with 18 listed exclusions, 92 of 174 covergroup bins. The `ddmtd` and `tod` groups reach every line and branch and `ddmtd` every bin; the other groups still lack their unit testbenches | `make coverage`, `make build/cov/unit-<name>.dat`, `make build/cov/top-<test>.dat` |
