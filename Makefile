@@ -215,6 +215,7 @@ mutants:
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(BUILD)/synth
+	@git rev-parse --short HEAD > $(BUILD)/synth/commit.txt
 	@echo "synth: ORFS synthesis, log in $(BUILD)/synth/orfs.log"
 	@TMPDIR=/tmp TERM=xterm $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  WORK_HOME=$(abspath $(BUILD))/synth synth > $(BUILD)/synth/orfs.log 2>&1 \

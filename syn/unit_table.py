@@ -102,13 +102,15 @@ def main():
 
     # Print the table, largest unit first
     rows = sorted(units.items(), key=lambda item: (item[0] == "top-level glue", -item[1]["area"]))
-    print(f"{'Unit':<18} {'Inst':>4} {'Cells':>9} {'Flops':>8} {'Macros':>6} {'Area um2':>10}")
+    print(f"{'Unit':<18} {'Inst':>4} {'Cells':>9} {'Flops':>8} {'Macros':>6} {'Area um2':>10} "
+          f"{'Share %':>7}")
     for unit, row in rows:
+        share = 100.0 * row["area"] / area if area > 0 else 0.0
         print(f"{unit:<18} {row['instances']:>4} {row['cells']:>9,} {row['flops']:>8,} "
-              f"{row['macros']:>6} {row['area']:>10,.1f}")
+              f"{row['macros']:>6} {row['area']:>10,.1f} {share:>7.1f}")
     flops = sum(row["flops"] for row in units.values())
     macros = sum(row["macros"] for row in units.values())
-    print(f"{'Total':<18} {'':>4} {cells:>9,} {flops:>8,} {macros:>6} {area:>10,.1f}")
+    print(f"{'Total':<18} {'':>4} {cells:>9,} {flops:>8,} {macros:>6} {area:>10,.1f} {100.0:>7.1f}")
 
 
 if __name__ == "__main__":
