@@ -26,10 +26,12 @@ the slow-corner libraries. The units (``mto_regs``, ``mto_tod``,
 a unit boundary, as in the unit-by-unit layout. ``syn/unit_table.py`` then
 prints the cells, flops and area of every unit from the Yosys statistics.
 OpenSTA reads the netlist at the slow and fast corners with ``syn/mto.sdc``
-and runs ``syn/sta.tcl``, which prints the summary as it goes. The target fails when a report is missing or a figure
-cannot be read. It is not part of CI because the default build takes about
-half an hour, most of it in ABC. Run only one synthesis at a time on a shared
-machine.
+and runs ``syn/sta.tcl``, which prints the summary as it goes. The target
+fails when a report is missing or a figure cannot be read. It is not part of
+CI. On commit ``3baead0`` the default build took 24 minutes of wall time on
+a loaded machine, about 15 of them in ABC, and the peak resident memory was
+1.5 GB in Yosys and 1.9 GB in OpenSTA. Run only one synthesis at a time on a
+shared machine.
 
 You can synthesize another build by overriding the parameters and the build
 folder, for example::
@@ -48,7 +50,9 @@ File                                        Contents
 ``results/asap7/mto/base/1_synth.odb``      Database for floorplanning
 ``reports/asap7/mto/base/synth_stat.txt``   Cells and area by type
 ``orfs.log``, ``sta.log``                   Logs of the two steps
-``unit_table.txt``                          Cells, flops and area per unit
+``commit.txt``                              Commit that the run was started on
+``unit_table.txt``                          Cells, flops, area and share of
+                                            the total area per unit
 ``sta_summary.txt``                         The figures printed by the run
 ``sta_setup_wc.rpt``                        10 worst setup paths of every
                                             path group at the slow corner
@@ -132,28 +136,25 @@ ABC has already placed on the reset nets are still timed.
 Results
 ~~~~~~~
 
-The default build was measured with ``make synth`` at commit ``dfea1a1``.
-Since then an alias wire was removed from ``mto_regs``, ``mto_sync_fifo``
-copies the RAM read data into its stage register, ports and widths were
-renamed (proved equivalent), and ``mto_rxts`` carries fewer parse result
-bits. That run also flattened the units, so its figures are not per unit.
-Every clock meets setup at the slow corner
+The default build was measured with ``make synth`` at commit ``3baead0``,
+with the units kept as hierarchy. Every clock meets setup at the slow corner
 before placement. The netlist has ideal wires, so the margins will shrink
 after placement.
 
 =====================================  ==============================
 Figure                                 Value
 =====================================  ==============================
-Cells                                  452,024
-Flops (``DFFHQx4``, ``DFFLQx4``)       82,428
-Area                                   66,459 um2
-Sequential area                        30,045 um2
+Cells                                  453,760
+Flops (``DFFHQx4``, ``DFFLQx4``)       81,348
+Area                                   66,375.5 um2
+Sequential area                        29,651.3 um2
 ``fakeregfile_64x64`` macros           0
-Worst setup slack, ``clk``             634.3 ps
+Worst setup slack, ``clk``             712.1 ps
 Worst setup slack, ``hclk``            63.6 ps
-Worst setup slack, each ``rx_clk``     51.6 ps
-Worst setup slack, ``reset`` group     243.4 ps
-Worst minimum-delay slack, BC          -29.8 ps
+Worst setup slack, each ``rx_clk``     46.6 ps
+Worst setup slack, ``reset`` group     271.0 ps
+Worst hold slack, BC                   36.7 ps
+Worst minimum-delay slack, BC          -29.3 ps
 =====================================  ==============================
 
 The ``hclk`` and ``rx_clk`` figures are set by the sampler and Gray copy
@@ -162,23 +163,54 @@ bounds, not by logic. The worst ``clk`` paths are:
 =====================  ==========================  ==========================  ==========
 Unit                   Start                       End                         Slack (ps)
 =====================  ==========================  ==========================  ==========
-``mto_ddmtd_tracker``  ``phase[5]`` (port 3)       ``res_reg[47]`` (port 3)    634.3
-``mto_tod_slew``       ``slew_rem[33]``            ``share[53]``               636.6
-``mto_tod_slew``       ``slew_rem[33]``            ``slew_rem[16]``            643.4
-``mto_tod_slew``       ``slew_rem[33]``            ``slew_rem[24]``            645.6
+``mto_servo``          ``ofs_cur_reg[2]``          ``ofs_abs_reg[62]``         712.1
+``mto_tod_pulse``      ``per_due_ns_reg[0]``       ``per_next_sec_reg[46]``    844.2
+``mto_ddmtd``          ``cnt_reg[0]``              ``gray_fall[0]``            849.6
+``mto_tod_pulse``      ``x_sec_reg[1]``            ``pps_due_reg[46]``         857.3
 =====================  ==========================  ==========================  ==========
 
-An earlier run at commit ``7f2f3f0``, before the resets on idle control flops
-and the module splits, gave 449,046 cells and a worst ``clk`` slack of
-386.0 ps on a tracker path. The tracker and TOD changes between the two
-commits were proved equivalent with eqy, so the difference in slack comes
-from how ABC mapped the same logic.
+The six worst ``clk`` paths all start at ``ofs_cur_reg[2]`` of ``mto_servo``
+and end in bits 58 to 63 of ``ofs_abs_reg`` in ``mto_servo_lock``. The run
+at commit ``dfea1a1`` flattened the units and gave 452,024 cells, 66,459 um2
+and a worst ``clk`` slack of 634.3 ps on a ``mto_ddmtd_tracker`` path.
 
 The only failing check is the minimum bound of the Gray copies at the fast
 corner. The clock-to-Q of ``gray_rise`` and ``gray_fall`` plus the reset
-gate is 57 ps, below the 80 ps floor and 7 ps of hold time, on every bit
+gate is about 58 ps, below the 80 ps floor and 7 ps of hold time, on every bit
 into every port. This is left to hold repair after clock tree synthesis,
 when the ``clk`` insertion delay to these registers also counts.
+
+Area per unit
+~~~~~~~~~~~~~
+
+``make synth`` keeps every instance of a unit as a module of its own, so no
+logic is shared across a unit boundary. ``syn/unit_table.py`` reads the Yosys
+statistics of every module, adds up the instances of each unit and checks
+the sums against the totals of the design. The top-level glue is the logic
+left in ``mto_top`` itself, the ``link_up`` synchronizers and a few gates.
+The table below comes from commit ``3baead0``. Cells, flops and area are the
+sums over the instances, and the share is of the total area.
+
+==================  =========  =======  ======  ==========  =======
+Unit                Instances  Cells    Flops   Area (um2)  Share
+==================  =========  =======  ======  ==========  =======
+``mto_rxts``        4          150,359  29,785  22,025.5    33.2 %
+``mto_txts``        4          119,654  21,200  17,767.4    26.8 %
+``mto_ddmtd``       1          48,607   7,125   7,005.7     10.6 %
+``mto_exch``        1          39,536   6,713   5,701.1     8.6 %
+``mto_regs``        1          40,499   5,916   5,425.3     8.2 %
+``mto_tod``         1          30,856   6,959   5,037.1     7.6 %
+``mto_servo``       1          24,229   3,642   3,409.5     5.1 %
+Top-level glue      1          20       8       3.9         0.0 %
+Total                          453,760  81,348  66,375.5    100 %
+==================  =========  =======  ======  ==========  =======
+
+No unit uses a ``fakeregfile_64x64`` macro at depth 16. ABC maps every
+instance on its own, so the four ``mto_rxts`` range from 36,669 to 38,079
+cells and the four ``mto_txts`` from 29,773 to 30,020. The host record FIFOs,
+one in each ``mto_rxts`` and ``mto_txts``, hold 18,620 of the flops (23 %),
+16 entries of 123 bits (122 in ``mto_txts``) and three output registers of
+the same width each.
 
 State per unit
 ~~~~~~~~~~~~~~
@@ -216,9 +248,12 @@ record, and the parser registers that fed only them go too. The read-hold
 fix of ``mto_sync_fifo`` adds one flop bit to every record FIFO, which is the
 change in ``mto_txts`` and is included in the ``mto_rxts`` figure.
 
-The cells, flops and area per unit of the mapped netlist come from
-``make synth`` in ``unit_table.txt``. No run of it has been completed on
-this release, so those figures are not given yet.
+On commit ``3baead0`` the target gives 83,676 bits. Each ``mto_rxts`` has
+24 bits fewer than the After column and ``mto_ddmtd`` 96 more, because the
+Gray copy synchronizers moved into ``mto_ddmtd``, and ``mto_exch`` has 6,713
+bits since its two channels share one difference pipeline. The other units
+are unchanged. The mapped flops of Area per unit are 2,328 fewer again,
+because this run stops before the fine synthesis and mapping of the flow.
 
 Memories
 ~~~~~~~~
@@ -275,7 +310,8 @@ front of it still come off it. The compare feeds only the carry into bit 0 of
 an increment, so the mapped logic runs the compare in parallel with the
 carry chain instead of in front of it. In the synthesis of the whole default
 build at commit ``dfea1a1`` the tracker residue was the worst ``clk`` path,
-at 634.3 ps.
+at 634.3 ps. At commit ``3baead0``, with the units kept as hierarchy, it is
+not among the ten worst ``clk`` paths, which start at 712.1 ps.
 
 The unit layouts (see Layout results) confirm these margins with wires, so
 none of the four paths is pipelined. In the routed ``mto_ddmtd``, which holds
@@ -557,7 +593,7 @@ What the unit runs do not cover
 
 Note that a path between two units is covered only by the budgets of its
 two ports. The top-level glue (the ``link_up`` synchronizers and the gates
-between units, about 2,000 cells) is not laid out, and neither are the wires
+between units, 20 cells in ``make synth`` at commit ``3baead0``) is not laid out, and neither are the wires
 and buffers between the units, nor the clock tree from the block's clock
 ports to the units. The difference in clock insertion delay between two
 units is assumed to fit in the wire allowance together with the wire. The

@@ -111,7 +111,7 @@ with Yosys or eqy), move the Gray copy synchronizers from `mto_rxts` into
 result that `mto_rxts` carries to the fields its consumers read, and let the
 two exchange channels share one difference pipeline (checked by the exchange
 unit benches and the CI tests, not proved equivalent). `make synth` (marked S)
-ran on commit dfea1a1, before those changes.
+ran on commit 3baead0, after them.
 `top-linerate_p8_n10_d64` ran again on commit fa5ec1d, whose register file
 model leaves the macro read data random whenever it is not read, and passed
 with 68 of 68 records per port and direction.
@@ -139,14 +139,14 @@ with 68 of 68 records per port and direction.
 | Delay_Reqs at more than twice the round-trip rate, answers late and lost | lock held, table counts as the model | 135 Delay_Reqs, 11 evictions and 1 expiry as expected, lock and alignment held | `top-dreq_rate_2step` |
 | Pending step exports and drain, exact against a model | exact | 719,980 checks, 0 failed | `unit-tod` |
 | Delay_Req table, offset age and candidate channel against the reference model | bit-exact | 13,755 directed checks on commit 11fe854; 335 checks on 24 random streams of 100,000 cycles (L), of which CI runs 4 streams and 295 checks | `unit-exch`, `unit-exchm` |
-| Cells, default build (4 ports, N = 14, depth 16) (S) | | 452,024 cells, 66,459 um2 | `make synth` |
-| Worst setup slack at the slow corner: clk / hclk / rx_clk (S) | >= 0 | +634.3 ps / +63.6 ps / +51.6 ps | `make synth` |
+| Cells, default build (4 ports, N = 14, depth 16) (S) | | 453,760 cells, 81,348 flops, 66,375.5 um2, of which the four `mto_rxts` take 33.2 % and the four `mto_txts` 26.8 % (table per unit in `doc/implementation.rst`) | `make synth` |
+| Worst setup slack at the slow corner: clk / hclk / rx_clk (S) | >= 0 | +712.1 ps / +63.6 ps / +46.6 ps | `make synth` |
 | Mutants: killed / proved equivalent / waived, of the 48 live rows | at most 2 waived | 41 / 5 / 1, with M43 still open and 9 rows gone; the exchange rows were run again on commit 2106eb4 and M04, M09 and M35 on commit 11fe854, and M50 and M51 were killed on commit f7d1a82 (`scripts/mutants.py run`) | `make mutants` |
 | Proofs by induction: record FIFO conservation and order, word synchronizer, active bank snapshot and APB completion, TOD advance, TOD delay line and slew share bound | pass, each planted fault caught | all pass; every planted fault caught, those of the register block only by the induction step | `make formal-ci` |
 | Proofs by induction: async FIFO, one-step editor pass-through and edited octets | pass | both pass | `make formal` |
 | Clock-domain crossings, three shipped builds | none outside a synchronizer or a named bounded crossing | 0 unlisted, and the same 67 crossing ends in each build once the port index is left out; a planted raw-pointer compare is caught | `make cdc-all` (CI runs `make cdc` on the default build) |
 | Line and branch coverage of the RTL | 90 % | 99.4 % of the lines (513 of 516) and 98.8 % of the branches (945 of 956) with 10 listed exclusions, 173 of 174 covergroup bins, from 10 unit testbenches (`tb_ddmtd` as its `+short` subset) and 5 of the 35 CI tests (`top-exch_faults_2step`, `top-irq_sources`, `top-lock_p20_2step`, `top-loss_link`, `top-reconfig_refused`) on commit 1bd3b7d. The other CI tests were not run | `make build/cov/unit-<name>.dat`, `make build/cov/top-<test>.dat` |
-| Flop bits, default build | | 86,188 (86,716 before the parse result trim) | `make synth-flops` |
+| Flop bits, default build | | 83,676 on commit 3baead0 (86,188 after the parse result trim and 86,716 before it) | `make synth-flops` |
 | Unit layout at one port, N = 14, depth 8 | setup and hold >= 0 at both corners, 0 DRC | `mto_ddmtd` signed off (worst setup +32.8 ps, worst hold +12.1 ps, Gray copy bounds +20.3 ps minimum and +32.8 ps maximum, 0 hold buffers, 0 DRC) on commit 6712ff5; `mto_tod` (setup +27.9 ps, hold +11.6 ps) and `mto_regs` (setup +61.3 ps, hold +9.6 ps, 291 hold buffers) signed off with 0 DRC on commit c36ae99, timed with the constraints of 3314064; `mto_servo` signed off on commit 7ce29ac (setup +59.7 ps, hold +12.8 ps, 0 hold buffers, 0 DRC); the other three units have not completed a run | `make layout UNIT=<unit>`, `make layout-report` |
 | CI wall time, 8 cores | 45 min | 41 min on six cores (`taskset -c 2-7`), commit 6bb0298, empty HOME, beside the end of the two-core run; all 46 test targets, 47 mutant rows, 6 proofs, the crossing check and 2,553 pcap frames passing | `.ci/run` |
 | CI wall time, 2 cores | 80 min | 96 min on commit ed85f52 (`taskset -c 0,1`, empty HOME), with a layout, other builds and for its last 30 min a six-core CI run on the other cores: lint and structure 0.8, proofs with the crossing check beside them 9.3, tests 50.1, mutants 35.0 (47 rows), capture check 0.2 | `taskset -c 0,1 .ci/run` |
@@ -169,9 +169,9 @@ Tests listed in `dv/tests/known_fail.txt` are expected to fail, and
 | Reconfiguration tests at the top level | Except for `top-reconfig_ffw_limit`, the `top-reconfig_*` tests keep `FFW_DMAX` at 7.6 ppm per epoch, far above the largest change they see (0.57 ppm), so their per-epoch FFW limit check can hardly fail. The exact match of every phase-locked FFW with the reference model is the binding check. `top-reconfig_ffw_limit` commits 0.179 ppm per epoch, and the FFW is held at that limit in 22 locked epochs, each equal to the reference model. `top-reconfig_tx_lat` changes the plant's TX PHY before the commit, and lock is lost while the time loop takes that up, so lock is watched only from the commit on. |
 | Switchover range | An offset difference beyond about 2.1 s between the two references saturates the pending step of a switchover. Firmware steps the TOD for such differences. |
 | Not run | `top-linerate_p8_n16_d64` (from +20 ppm at P = 8, N = 16) was stopped at 11 ms of its 90 ms, because an 8-port N = 16 run simulates about 6 us per second (`top-lock_p20_2step_p8_n16_d64` took 3 h 9 min), and `top-linerate_m20_p8_n16_d64` covers the same corner from -20 ppm. |
-| Size | The last synthesis gave 452,024 cells for the default build, far above the 40,000-cell guidance for one layout run. At one port the flow's synthesis gave 29,142 cells for `mto_exch` (47,166 before its channels shared one difference pipeline, see `doc/implementation.rst`), 22,303 for `mto_servo` and 13,846 for `mto_ddmtd`. |
+| Size | The last synthesis gave 453,760 cells for the default build, far above the 40,000-cell guidance for one layout run. In that build `mto_ddmtd` (48,607 cells) and `mto_regs` (40,499) are above it on their own, and each `mto_rxts` has 36,669 to 38,079 cells. At one port the flow's synthesis gave 29,142 cells for `mto_exch` (47,166 before its channels shared one difference pipeline, see `doc/implementation.rst`), 22,303 for `mto_servo` and 13,846 for `mto_ddmtd`. |
 | Layout | `mto_ddmtd`, `mto_tod`, `mto_regs` and `mto_servo` are signed off. `mto_rxts`, `mto_txts` and `mto_exch` have not completed a run. The top-level glue, the wires between units and the top-level clock tree are covered only by the port budgets, and the bounds of the Gray copies and samplers do not include the top-level clock tree. |
-| `make synth` with the unit hierarchy | The target now keeps the units as hierarchy and prints a table per unit, and its SDC and timing script find pins through the unit boundaries. It has not completed a run since that change, so there is no per-unit cell and area table yet (`make synth-flops` gives flop bits per unit). |
+| `make synth` with the unit hierarchy | The target keeps the units as hierarchy, prints a table per unit and times the netlist through the unit boundaries. On commit 3baead0 it took 24 min of wall time on a loaded machine, with a peak resident memory of 1.5 GB in Yosys and 1.9 GB in OpenSTA. Its only failing check is still the fast-corner minimum bound of the Gray copies (-29.3 ps), which is left to hold repair. |
 | Open mutant | M43 (the open flag of the one-step editor reset high) survives `tb_txts`, including its resets inside an edited Sync, and has no proof. The flag closes in the first cycle after reset, because the edit stage then holds the Idle word of the reset. An eqy proof must know that word, and a trial with it unmatched left the CRC flags, the FCS lane line and the edit and fix selects to PDR, which was not completed. Its result stays empty, so `make mutants` leaves it out (`MUTANT_ARGS=--pending` runs it). |
 | One-step editor proof | `txts_edit` proves which octets the editor can change, with the allowed octets derived from the parser's outputs, but not the values written into them, which only `make unit-txts` and `make pcap-check` check. It assumes the parser's output contract, which the bound checker asserts in simulation but no proof covers. |
 | CI time on two cores | The two-core run of commit ed85f52 took 96 min against the target of about 80 min, with the other six cores busy, so it has about 24 min of margin to the 120-minute landing limit. Its largest parts were the tests (97.8 min of CPU time, of which the three top-level builds take about 38) and the mutants (69 min of CPU time, the register rows the most). Since then `tb_regs` is built without Verilator's logic deduplication, which cut its build from 145 s to 78 s of CPU time and rows M05 and M21 from 120 s to 31 s and 33 s each, and the proof tasks run in parallel. With two jobs `make formal-ci` took 431 s of CPU time and 512 s wall, against 385 s and 643 s one task at a time, both on a loaded machine. The whole two-core run has not been timed again. The top-level builds spend nearly all their time in the C++ compiler, and none of them can serve the tests of another, because `merge_preset_n14` is the only N = 14 case and the `P4_N10_D16` tests need four ports. |
