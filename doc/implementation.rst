@@ -462,9 +462,11 @@ Port class                               Sender share  Receiver      External de
                                                        share         output / input
 =======================================  ============  ============  ====================
 Driven straight from a flop: ``cfg_*``   512 ps (T/5)  1792 ps       2048 ps / 768 ps
-of ``mto_regs``, and the TOD commands
-(slew, align, trim, step and pending
-step) of ``mto_servo`` and ``mto_regs``
+and the record FIFO pops
+(``*_fifo_pop``) of ``mto_regs``, and
+the TOD commands (slew, align, trim,
+step and pending step) of ``mto_servo``
+and ``mto_regs``
 Every other port between units           1152 ps       1152 ps       1408 ps / 1408 ps
 Wired straight to a block port           as the block  as the block  640 ps (T/4)
 =======================================  ============  ============  ====================
@@ -478,7 +480,11 @@ the tighter of the two. Because every sender of a flop port is checked
 against its short share in its own run, the uneven split is verified on
 both sides. The TOD commands joined this class when the ``mto_tod`` layout
 showed the 64-bit remainder add behind ``s_slew_add`` needing about
-1,560 ps at the slow corner, more than the even share.
+1,560 ps at the slow corner, more than the even share. The FIFO pops joined
+it when the ``mto_txts`` layout showed the pop going through the record
+FIFO's read count straight to the ``cnt_inc`` output, a path that passes
+through the unit without a flop and so needs both shares of an even split.
+With the pop in the flop class that path keeps 384 ps less the logic.
 
 Every external delay is referred to the clock arrival at one flop of the
 unit in the port's domain (``set_input_delay -reference_pin``), the first

@@ -10,8 +10,9 @@ set hclk_period [expr {$clk_period / (1.0 - pow(2.0, -$ddmtd_log2n))}]
 # allowance, which also covers the clock skew between the units. Each side
 # constrains a port with the other side's share as its external delay.
 # A cfg_ port comes straight from a configuration flop of mto_regs, and
-# so do the TOD commands from mto_servo and mto_regs, so their sender keeps
-# a short share and the receiver gets the rest. Every other port is split
+# so do the record FIFO pops of mto_regs and the TOD commands from mto_servo
+# and mto_regs, so their sender keeps a short share and the receiver gets
+# the rest. Every other port is split
 # evenly. The minimum delays promise and assume one external
 # clock-to-Q.
 set wire_allowance [expr {$clk_period / 10.0}]
@@ -29,8 +30,8 @@ set block_out_min 0
 set flop_in_max  [expr {$wire_allowance + $flop_share}]
 set flop_out_max [expr {$clk_period - $flop_share}]
 set even_max     [expr {$clk_period - $even_share}]
-set flop_ports   {cfg_* *slew_valid *slew_add* *align_valid *align_move* *trim_valid *trim
-                  *trim\[*\] *step_valid *step_sec* *step_ns* *step_frac* *pstep_add*}
+set flop_ports   {cfg_* *fifo_pop* *slew_valid *slew_add* *align_valid *align_move* *trim_valid
+                  *trim *trim\[*\] *step_valid *step_sec* *step_ns* *step_frac* *pstep_add*}
 
 # Sender's clock tree
 # Every port is timed from or to the clock arrival at one flop of the unit
