@@ -439,11 +439,18 @@ already name.
        and the timestamps in the first milliseconds after alignment were 15
        to 21 ps off the master on average.
      - minor
-     - None yet. Every figure is within its target. Feeding the alignment
-       rate forward into the FFW would remove the overshoot and allow a
-       larger ``ALIGN_MAX``. It is in the known issues.
-     - ``top-lock_m20_2step_p1_n16_d8`` and ``top-lock_m20_2step_p8_n16_d64``
-       in ``make long``.
+     - Each alignment move a is fed forward into the FFW of the same
+       update as a x 2^(16-N), ahead of the FFW limits, so the core clock
+       makes the move in its own epoch and neither integrator takes up the
+       ramp rate. The holdover average leaves the feed-forward out. The
+       user guide now limits ``ALIGN_MAX`` to half of ``UNLOCK_PH_THR``
+       and to a feed-forward step within ``FFW_DMAX``, and the testbench
+       programs 40 ps from N = 11 (20 ps at N = 10) instead of 5 ps.
+     - ``unit-servo`` and ``unit-servo_smoke`` (the feed-forward against
+       the reference model and the smoke testbench's own model), and the
+       alignment time and largest excursion of the residue past zero
+       that ``top-lock_p20_2step_p1_n16_d8`` and
+       ``top-lock_m20_2step_p1_n16_d8`` note in ``make long``.
    * - C11
      - The interface did not give the outcome of a core reset during an APB
        transfer, of a switchover candidate on the reference port, or of a

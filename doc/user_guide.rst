@@ -289,11 +289,22 @@ needs ``LOCK_CNT`` consecutive epochs with the phase error below
 loop is on. ``aligned`` needs ``locked`` and ``LOCK_CNT`` epochs with the
 residue of the TOD against the clock grid below ``ALIGN_THR``.
 
-Set ``UNLOCK_PH_THR`` to at least twice ``ALIGN_MAX``/alpha. Alignment moves
-the setpoint by up to ``ALIGN_MAX`` per epoch, and the phase loop lags such a
-ramp by about ``ALIGN_MAX``/alpha while it starts, so a lower threshold can
-clear ``locked`` when alignment begins. With the values below the lag is
-40 ps against an unlock threshold of 80 ps.
+Alignment moves the setpoint by up to ``ALIGN_MAX`` per epoch and feeds the
+same move forward into the FFW, so the core clock makes each move in the
+epoch that asks for it. Two rules limit ``ALIGN_MAX``:
+
+* ``UNLOCK_PH_THR`` must be at least twice ``ALIGN_MAX``. The phase sample
+  of an epoch can be up to a beat period old, so the phase error lags a run
+  of moves by up to about one move, and a lower threshold can clear
+  ``locked`` when alignment begins.
+* ``ALIGN_MAX`` x 2^(16-N) must not exceed ``FFW_DMAX``. The feed-forward of
+  a full move is that many FFW LSBs, and a larger step is spread over
+  several epochs by the FFW rate limit. The phase loop then has to make up
+  the rest, and the lag grows with every epoch of the ramp.
+
+The testbench programs the largest value both rules allow with the values
+below, 20 ps at N = 10 and 40 ps from N = 11. A residue of half a cycle is
+then removed in about 50 epochs from N = 11 on (8.4 ms at N = 16).
 
 Gains
 ^^^^^
@@ -327,7 +338,8 @@ Register              Value         Meaning
 ``FFW_MAX``           0x0D1B7176    200 ppm
 ``FFW_DMAX``          0x80000000    7.6 ppm per epoch
 ``SLEW_MAX``          0x00100000    16 ns of slew per 2^N cycles
-``ALIGN_MAX``         0x00800000    5 ps of alignment per epoch
+``ALIGN_MAX``         0x02000000    20 ps of alignment per epoch at N = 10,
+                                    0x04000000 (40 ps) from N = 11
 ``TRIM_MAX``          0x002A0000    About 1 ppm of TOD rate
 ``LOCK_PH_THR``       0x01000000    10 ps
 ``UNLOCK_PH_THR``     0x08000000    80 ps

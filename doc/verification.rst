@@ -162,16 +162,17 @@ Register              Value               Reason
 ``TIME_KP``           mant 1, shift 2     1/4 of each offset
 ``TIME_KI``           mant 1, shift N-25  1/64 of the full-rate correction
 ``ALIGN_GAIN``        mant 1, shift 3     1/8 of the residue per epoch
-``ALIGN_MAX``         0x00800000          5 ps per epoch, so the phase
-                                          loop lags the setpoint ramp by
-                                          about 40 ps (5 ps / alpha), and
-                                          0.5 cycle is removed in 256 epochs
+``ALIGN_MAX``         0x02000000 at       20 ps per epoch at N = 10 and
+                      N = 10, 0x04000000  40 ps from N = 11, the largest
+                      from N = 11         values that the user guide's two
+                                          rules allow with ``FFW_DMAX``
+                                          and ``UNLOCK_PH_THR`` below
 ``FFW_MAX``           0x0D1B7176          200 ppm
 ``FFW_DMAX``          0x80000000          7.6 ppm per epoch
 ``SLEW_MAX``          0x00100000          16 ns per epoch
 ``TRIM_MAX``          0x002A0000          about 1 ppm of the TOD rate
 ``LOCK_PH_THR``       0x01000000          10 ps, above the phase noise
-``UNLOCK_PH_THR``     0x08000000          80 ps, twice the ramp lag
+``UNLOCK_PH_THR``     0x08000000          80 ps
 ``LOCK_OFS_THR``      0x00010000          1 ns
 ``UNLOCK_OFS_THR``    0x00100000          16 ns
 ``ALIGN_THR``         0x01000000          10 ps
@@ -246,8 +247,11 @@ loop with 3 epochs of delay locks from 60 ppm with these gains and from
 At N = 14 an epoch is 42 us and at N = 16 it is 168 us, so acquisition and
 alignment take longer than CI allows. These runs are in ``make long``, with
 ``+SECOND_SHIFT_MS`` putting a second boundary after the alignment. Alignment
-moves at most ``ALIGN_MAX`` (5 ps) per epoch, so a residue near half a cycle
-takes 256 epochs to remove, 43 ms at N = 16.
+moves at most ``ALIGN_MAX`` (40 ps at N = 16) per epoch, so a residue near half
+a cycle takes about 50 epochs to remove, 8.4 ms at N = 16. Each run notes the
+residue of ``m_tod_*`` against the 2.56 ns grid at the time loop start, the
+alignment time from there, and the residue's largest excursion past zero,
+sampled every 1024 cycles.
 
 ==============================  =====  =======  ============  ===========  ===========  =====
 Test                            Lock   Aligned  Periodic      RX           TX           PPS
@@ -263,9 +267,11 @@ Test                            Lock   Aligned  Periodic      RX           TX   
 ``lock_m20_2step_p8_n16_d64``   9.06   15.77    -20.6, -32.2  14.8, 26.1   15.1, 27.8   -2.7
 ==============================  =====  =======  ============  ===========  ===========  =====
 
-From +20 ppm at N = 16 the servo locked with a residue of about 1.2 ns, which
-alignment removes at 5 ps per epoch, so these lines run 90 ms and end about
-73 ms after the start. The eight-port runs report port 0, the reference
+The table was measured before the alignment feed-forward, with ``ALIGN_MAX``
+at 5 ps, and has not been measured again since. From +20 ppm at N = 16 the
+servo locked with a residue of about 1.2 ns, which alignment then removed at
+5 ps per epoch, so these lines run 90 ms and ended about 73 ms after the
+start. The eight-port runs report port 0, the reference
 port. From +20 ppm the eight-port run gave the figures of the one-port run.
 From -20 ppm it locked and aligned in the same epochs as the one-port run,
 and its shorter window (``+SECOND_SHIFT_MS=20``) gives other means.
@@ -273,10 +279,10 @@ and its shorter window (``+SECOND_SHIFT_MS=20``) gives other means.
 In the -20 ppm two-step runs at N = 16 the timestamps were 11 to 15 ps late
 on average against the master's time, but within 10 ps of the slave's own
 TOD. The error is the time loop's remaining offset during the window and not
-the timestamping's. The status lines show the alignment ramp overshooting,
+the timestamping's. The status lines showed the alignment ramp overshooting,
 with the residue passing zero by up to 56 ps, because the time loop's
-integrator has taken up the ramp rate when the ramp ends. It is within the
-targets.
+integrator had taken up the ramp rate when the ramp ended. The alignment
+feed-forward was added against that cause.
 
 Reset and step tests
 ~~~~~~~~~~~~~~~~~~~~
@@ -1170,7 +1176,8 @@ Test                       Stimulus and expected result
                            second less the slave's TOD error at that time.
 ``reconfig_ffw_limit``     ``ASYM[0]`` starts 0.25 ns above the fiber's
                            asymmetry. Once locked, ``FFW_DMAX`` = 0x03000000
-                           is committed alone and, 10 epochs later, the
+                           is committed with ``ALIGN_MAX`` = 0x00800000
+                           (5 ps) and, 10 epochs later, the
                            right ``ASYM[0]``. The TOD then sits about 0.1
                            cycle off the grid, and the alignment ramps the
                            setpoint at ``ALIGN_MAX``, so the FFW must move
@@ -1195,15 +1202,15 @@ FFW rate limit
 The other tests keep ``FFW_DMAX`` at 7.6 ppm per epoch, so the limit is
 never reached while they are locked. ``reconfig_ffw_limit`` makes it bind.
 A setpoint ramp of ``ALIGN_MAX`` per epoch needs an FFW of ``ALIGN_MAX`` x
-2^(16-N) LSB, which is 2^29 LSB (1.91 ppm) at N = 10. Without a limit the
-loop starts that move with a step of ``FREQ_KP`` x ``ALIGN_MAX`` = 2^26 LSB
-(0.24 ppm), and its steps grow to about 0.3 ppm. The test commits three
-quarters of the first step, 0x03000000 (0.179 ppm). A model of the limited
-loop, with the integrator hold of the specification and 1 to 3 epochs of
-delay in the phase measurement, holds the step at the limit for 9 to 12
-epochs at the start of the ramp, and its phase error peaks at 35 to 44 ps.
-That is below ``UNLOCK_PH_THR`` (80 ps), so the lock must hold. Ten times the
-value is above every step of the ramp, and then no epoch is held.
+2^(16-N) LSB, which is 2^29 LSB (1.91 ppm) at N = 10 for 5 ps. The alignment
+feed-forward asks for that step at the first move. The test commits
+0x03000000 (0.179 ppm), so the FFW climbs at the limit for about 11 epochs
+at the start of the ramp and the phase loop takes up the part of the moves
+the clock has not made. This breaks the user guide's rule on ``ALIGN_MAX``
+on purpose, and the 5 ps keeps the lag below ``UNLOCK_PH_THR`` (80 ps), so
+the lock must hold. The phase error of the ramp is noted by the test. The
+figures of a model of the loop without the feed-forward (a hold of 9 to 12
+epochs and a phase error peak of 35 to 44 ps) were not worked out again.
 
 Once a limit has held ``I_f``, the FFW formula of the firmware checks no
 longer applies. This test therefore runs ``servo_model`` from the reference
@@ -1373,22 +1380,23 @@ Re-lock                  19 epochs of slew (300 ns at 16 ns per epoch), 38
                          from 150 ns below ``LOCK_OFS_THR``, 20 Sync
                          intervals at ``TIME_KP`` 0.25 and ``LOCK_CNT`` + 2
                          epochs, 744 us in all
-Re-align                 After re-lock, (\|r\| + \|e\|) / 5 ps + 11 +
+Re-align                 After re-lock, (\|r\| + \|e\|) / m + t +
                          ``LOCK_CNT`` + 2 epochs, with r the residue of
                          ``m_tod_*`` against the 2.56 ns grid and e the TOD
-                         error, both measured by the plant at re-lock. 5 ps
-                         is ``ALIGN_MAX`` x T, and 11 epochs cover the
-                         ``ALIGN_GAIN`` tail from 40 ps to 10 ps
+                         error, both measured by the plant at re-lock. m
+                         is ``ALIGN_MAX`` x T (20 ps at N = 10), and t =
+                         ceil(ln(8 m / 10 ps) / -ln(7/8)) epochs (21) cover
+                         the ``ALIGN_GAIN`` tail from 8 m to 10 ps
 After re-alignment       ``aligned`` set in every poll for 150 us, the plant's
                          residue within ``UNALIGN_THR`` (40 ps), and no
                          overshoot past zero beyond 40 ps
 Records                  As for the loss tests, at least 20 RX and 8 TX
 =======================  =====================================================
 
-The residue passes zero by up to 11 ps after re-alignment (seeds 2 and 3),
-because the phase loop lags the setpoint ramp of 5 ps per epoch. The
-specification keeps ``aligned`` up to ``UNALIGN_THR``, so that is the limit
-the test applies.
+Without the alignment feed-forward the residue passed zero by up to 11 ps
+after re-alignment (seeds 2 and 3), because the phase loop lagged the
+setpoint ramp of 5 ps per epoch. The specification keeps ``aligned`` up to
+``UNALIGN_THR``, so that is the limit the test applies.
 
 Results
 ^^^^^^^
@@ -2355,6 +2363,21 @@ result by at most 1/2 LSB. The proportional term therefore differs by at most
 must lie within (k + 1)/2 LSB (2^-48) of the floating-point value. The test
 also fails if the range or rate limit was reached, because the floating-point
 loop has none.
+
+A third test locks afresh and applies the phase step while the alignment
+ramps the setpoint from a residue of 2^24 (10 ps) at ``ALIGN_MAX`` 0x00100000.
+The floating-point loop moves its setpoint by the same a and adds the same
+feed-forward a x 2^(16-N) to its FFW, so the same bound applies. At least
+eight of its updates must carry an alignment move.
+
+``tb_servo_model`` checks the servo model alone, with no design, against
+values worked by hand from the update formulas: the feed-forward at N = 10
+and N = 16 and with a negative residue, the FFW range and rate limits and
+the held integrator with the feed-forward in the sum, the average without
+the feed-forward, the nested ``sat64``, the return of the FFW through
+``FFW_DMAX`` when the alignment stops, a ``FREQ_KP`` commit, a switchover,
+and the updates that carry no feed-forward. Run it with ``make
+unit-servo_model``.
 
 Results
 ~~~~~~~

@@ -1,6 +1,8 @@
 // Floating-point loop model
 
 class loop_float;
+  int  log2n;
+
   // Gains as real factors
   real fll_k;
   real freq_kp;
@@ -16,7 +18,8 @@ class loop_float;
   real trim;
   real slew;
 
-  function new();
+  function new(int log2n);
+    this.log2n = log2n;
     reset();
   endfunction
 
@@ -60,12 +63,13 @@ class loop_float;
     i_f = ffw;
   endfunction
 
-  // Phase loop step
-  function real pll_step(real ph);
+  // Phase loop step with the alignment move a, whose feed-forward joins the FFW
+  function real pll_step(real ph, real a = 0.0);
     real e;
     e   = wrap_phase(sp - ph);
     i_f = i_f + freq_ki * e;
-    ffw = freq_kp * e + i_f;
+    ffw = freq_kp * e + i_f + a * (2.0 ** (16 - log2n));
+    sp  = sp + a;
     return ffw;
   endfunction
 

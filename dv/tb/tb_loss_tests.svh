@@ -646,7 +646,7 @@
   // Step the master time while aligned
   task automatic align_step_run();
     longint deadline, jump_fs, unlocked_at, relocked_at, realigned_at;
-    real kp, slew_ns, lock_ofs_ns, sync_epochs, dreq_epochs, relock_bound, align_bound;
+    real kp, slew_ns, lock_ofs_ns, sync_epochs, dreq_epochs, relock_bound, align_bound, amax_ps;
     real r_lock, e_lock, side, over, peak, worst_res, r;
     int k_sync, n_slew, n_filter, align_losses_after, polls_after, first, jump_at, lock_at, align_at;
     bit [31:0] sts;
@@ -715,20 +715,22 @@
           k_sync));
 
     // The time loop still moves the TOD after re-lock, so the re-align bound covers the
-    // plant's residue and TOD error at re-lock at ALIGN_MAX per epoch, plus the ALIGN_GAIN tail.
+    // plant's residue and TOD error at re-lock at ALIGN_MAX per epoch, plus the ALIGN_GAIN
+    // tail from 8 x ALIGN_MAX down to ALIGN_THR.
     if (relocked_at > 0) begin
       r_lock = plant_residue_ps(lock_at);
-      align_bound = (abs_real(r_lock) + abs_real(e_lock)) / (2560.0 / 512.0) +
-          $ceil($ln(4.0) / -$ln(1.0 - 2.0 ** (-3))) + real'(LOSS_LOCK_CNT) + 2.0;
+      amax_ps = real'(align_max_reg(DDMTD_LOG2N)) * 2560.0 / 4294967296.0;
+      align_bound = (abs_real(r_lock) + abs_real(e_lock)) / amax_ps +
+          $ceil($ln(8.0 * amax_ps / 10.0) / -$ln(1.0 - 2.0 ** (-3))) + real'(LOSS_LOCK_CNT) + 2.0;
       check(realigned_at > 0 && real'(realigned_at - relocked_at) <= align_bound * real'(LOSS_EPOCH_FS),
             $sformatf(
-            "aligned again %.1f us after the jump, %.1f us after re-lock, bound %.1f us (residue %.1f ps and TOD error %.1f ps at re-lock, 5 ps per epoch)",
+            "aligned again %.1f us after the jump, %.1f us after re-lock, bound %.1f us (residue %.1f ps and TOD error %.1f ps at re-lock, %.1f ps per epoch)",
             fs_to_us(realigned_at - jump_fs), fs_to_us(realigned_at - relocked_at),
-            align_bound * fs_to_us(LOSS_EPOCH_FS), r_lock, e_lock));
+            align_bound * fs_to_us(LOSS_EPOCH_FS), r_lock, e_lock, amax_ps));
     end
 
-    // Hold alignment afterwards. The residue may pass zero on the far side, because the
-    // phase loop lags the setpoint ramp, but never by enough to leave alignment.
+    // Hold alignment afterwards. The residue may pass zero on the far side, but never by
+    // enough to leave alignment.
     if (realigned_at > 0) begin
       score_from.push_back(realigned_at);
       score_to.push_back(64'h7FFF_FFFF_FFFF_FFFF);

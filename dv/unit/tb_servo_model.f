@@ -1,0 +1,1 @@
+-f dv/model/model.f
