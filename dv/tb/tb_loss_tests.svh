@@ -14,6 +14,8 @@
   // Per-epoch records
   longint ep_cycle[$];
   bit ep_phok[$];
+  longint ep_res[$];
+  bit ep_align_en[$];
   longint ep_ffw[$];
   longint ep_tod60_ns[$];
   longint ep_tod60_frac[$];
@@ -63,9 +65,11 @@
       if (dut.epoch) begin
         ep_cycle.push_back(cycles);
         ep_phok.push_back(dut.ph_ok[0]);
+        ep_res.push_back(longint'(signed'(dut.tod_res)));
       end
       if (ep_cycle.size() > 0) begin
         since = cycles - ep_cycle[$];
+        if (since == 1) ep_align_en.push_back(dut.cfg_align_en);
         if (since == 60) begin
           ep_tod60_ns.push_back(tod_ns_now());
           ep_tod60_frac.push_back(longint'(m_tod_frac));
@@ -226,23 +230,33 @@
     return x > a ? a : (x < -a ? -a : x);
   endfunction
 
+  // Alignment feed-forward of a phase-locked update of epoch i, which the average leaves out
+  function automatic longint ep_align_ffw(int i);
+    mto_model_pkg::wide_t a;
+    if (i >= ep_align_en.size() || !ep_align_en[i]) return 0;
+    a = mto_model_pkg::clamp(mto_model_pkg::gain(23'(gain_reg(1, 3)), ep_res[i]),
+                             mto_model_pkg::wide_t'(align_max_reg(DDMTD_LOG2N)));
+    return longint'(a) <<< (16 - DDMTD_LOG2N);
+  endfunction
+
   // Holdover FFW error for one lock onset
   function automatic longint hold_ffw_error(int onset, int hold_at, int hold_end,
                                             output longint avg_out);
-    longint avg, f, worst, e;
+    longint avg, f, worst, e, b;
     bit [31:0] sts;
     bit locked, known;
     int at;
 
-    avg = ep_ffw[onset-1];
+    avg = clamp_to(ep_ffw[onset-1] - ep_align_ffw(onset - 1), LOSS_FFW_LIMIT);
     locked = 1;
     for (int i = onset; i < hold_at; i++) begin
       known = ep_status(i, sts, at);
       if (known) locked = sts[4];
       if (known && sts[2:0] != `MTO_ST_PLL) continue;
       if (!ep_phok[i]) continue;
-      if (locked) avg = avg + rsh4(ep_ffw[i] - avg);
-      else avg = ep_ffw[i];
+      b = clamp_to(ep_ffw[i] - ep_align_ffw(i), LOSS_FFW_LIMIT);
+      if (locked) avg = avg + rsh4(b - avg);
+      else avg = b;
     end
     avg_out = avg;
 

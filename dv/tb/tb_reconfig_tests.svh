@@ -47,6 +47,7 @@
     longint pstep;
     longint residue;
     longint align_ffw;
+    bit ffw_limited;
     bit [31:0] xcnt_pre;
     bit [31:0] xcnt_post;
     longint ofs_pre;
@@ -682,7 +683,11 @@
             longint'(mto_model_pkg::gain(23'(rc_active.freq_kp), p.phase_err)) +
             longint'(mto_model_pkg::gain(23'(rc_active.freq_ki), e.phase_err)) +
             e.align_ffw - p.align_ffw;
-        if (!rc_model_on && rc_abs(pred - p.ffw) < rc_lim.ffw_dmax) begin
+        // A move of exactly FFW_DMAX was limited, which leaves the next FFW unknown from the
+        // reads alone
+        e.ffw_limited = rc_abs(e.ffw - p.ffw) >= rc_lim.ffw_dmax;
+        rc_ep[k] = e;
+        if (!rc_model_on && rc_abs(pred - p.ffw) < rc_lim.ffw_dmax && !p.ffw_limited) begin
           if (pred == e.ffw) begin
             rc_ffw_model_ok++;
           end else begin

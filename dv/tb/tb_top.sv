@@ -336,11 +336,11 @@ module tb_top #(
     end
   endfunction
 
-  // ALIGN_MAX as the user guide allows it: half of UNLOCK_PH_THR, and a
-  // feed-forward step ALIGN_MAX x 2^(16-N) within FFW_DMAX
+  // ALIGN_MAX as the user guide allows it: an eighth of UNLOCK_PH_THR, and a
+  // reversal of the feed-forward, 2 x ALIGN_MAX x 2^(16-N), within FFW_DMAX
   function automatic bit [31:0] align_max_reg(int n);
-    longint by_unlock = 64'h0800_0000 / 2;
-    longint by_dmax = 64'h8000_0000 >> (16 - n);
+    longint by_unlock = 64'h0800_0000 / 8;
+    longint by_dmax = 64'h8000_0000 >> (17 - n);
     return 32'(by_unlock < by_dmax ? by_unlock : by_dmax);
   endfunction
 
