@@ -1579,8 +1579,12 @@ averages therefore follow the loop, and a holdover before lock keeps the
 values of the last phase-locked update. f is the alignment feed-forward of
 the same update (see Arithmetic), which is left out of the average because
 it belongs to the setpoint ramp and not to the frequency of the reference.
-``ffw - f`` is formed exactly, and A_f is the FFW range of the same update. Other updates leave the averages
-alone, except that a clear ``servo_en`` clears them.
+``ffw - f`` is formed exactly, and A_f is the FFW range of the same update.
+While the FFW rate limit spreads a change of f, ``ffw - f`` differs from the
+loop value by the part of f not yet made, and the average takes that in.
+The user guide's rule on ``ALIGN_MAX`` keeps every change of f within
+``FFW_DMAX`` to avoid it. Other updates leave the averages alone, except
+that a clear ``servo_en`` clears them.
 
 The holdover move runs at the entry to HOLD and at every update in HOLD
 that does not exit. It drives the FFW towards the average through the normal

@@ -162,9 +162,8 @@ Register              Value               Reason
 ``TIME_KP``           mant 1, shift 2     1/4 of each offset
 ``TIME_KI``           mant 1, shift N-25  1/64 of the full-rate correction
 ``ALIGN_GAIN``        mant 1, shift 3     1/8 of the residue per epoch
-``ALIGN_MAX``         0x02000000 at       20 ps per epoch at N = 10 and
-                      N = 10, 0x04000000  40 ps from N = 11, the largest
-                      from N = 11         values that the user guide's two
+``ALIGN_MAX``         0x01000000          10 ps per epoch, the largest
+                                          value that the user guide's two
                                           rules allow with ``FFW_DMAX``
                                           and ``UNLOCK_PH_THR`` below
 ``FFW_MAX``           0x0D1B7176          200 ppm
@@ -247,8 +246,8 @@ loop with 3 epochs of delay locks from 60 ppm with these gains and from
 At N = 14 an epoch is 42 us and at N = 16 it is 168 us, so acquisition and
 alignment take longer than CI allows. These runs are in ``make long``, with
 ``+SECOND_SHIFT_MS`` putting a second boundary after the alignment. Alignment
-moves at most ``ALIGN_MAX`` (40 ps at N = 16) per epoch, so a residue near half
-a cycle takes about 50 epochs to remove, 8.4 ms at N = 16. Each run notes the
+moves at most ``ALIGN_MAX`` (10 ps) per epoch, so a residue near half a cycle
+takes about 135 epochs to remove, 23 ms at N = 16. Each run notes the
 residue of ``m_tod_*`` against the 2.56 ns grid at the time loop start, the
 alignment time from there, and the residue's largest excursion past zero,
 sampled every 1024 cycles.
@@ -1384,8 +1383,8 @@ Re-align                 After re-lock, (\|r\| + \|e\|) / m + t +
                          ``LOCK_CNT`` + 2 epochs, with r the residue of
                          ``m_tod_*`` against the 2.56 ns grid and e the TOD
                          error, both measured by the plant at re-lock. m
-                         is ``ALIGN_MAX`` x T (20 ps at N = 10), and t =
-                         ceil(ln(8 m / 10 ps) / -ln(7/8)) epochs (21) cover
+                         is ``ALIGN_MAX`` x T (10 ps), and t =
+                         ceil(ln(8 m / 10 ps) / -ln(7/8)) epochs (16) cover
                          the ``ALIGN_GAIN`` tail from 8 m to 10 ps
 After re-alignment       ``aligned`` set in every poll for 150 us, the plant's
                          residue within ``UNALIGN_THR`` (40 ps), and no

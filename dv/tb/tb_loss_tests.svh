@@ -661,6 +661,7 @@
   task automatic align_step_run();
     longint deadline, jump_fs, unlocked_at, relocked_at, realigned_at;
     real kp, slew_ns, lock_ofs_ns, sync_epochs, dreq_epochs, relock_bound, align_bound, amax_ps;
+    real k_tod;
     real r_lock, e_lock, side, over, peak, worst_res, r;
     int k_sync, n_slew, n_filter, align_losses_after, polls_after, first, jump_at, lock_at, align_at;
     bit [31:0] sts;
@@ -728,19 +729,21 @@
           fs_to_us(relocked_at - jump_fs), relock_bound * fs_to_us(LOSS_EPOCH_FS), n_slew, n_filter,
           k_sync));
 
-    // The time loop still moves the TOD after re-lock, so the re-align bound covers the
-    // plant's residue and TOD error at re-lock at ALIGN_MAX per epoch, plus the ALIGN_GAIN
-    // tail from 8 x ALIGN_MAX down to ALIGN_THR.
+    // The time loop still moves the TOD after re-lock, and the residue with it, so the re-align
+    // bound covers the plant's residue and TOD error at re-lock at ALIGN_MAX per epoch, the
+    // Syncs that TIME_KP needs to bring the TOD error below ALIGN_THR, and the ALIGN_GAIN tail
+    // from 8 x ALIGN_MAX down to ALIGN_THR.
     if (relocked_at > 0) begin
       r_lock = plant_residue_ps(lock_at);
       amax_ps = real'(align_max_reg(DDMTD_LOG2N)) * 2560.0 / 4294967296.0;
-      align_bound = (abs_real(r_lock) + abs_real(e_lock)) / amax_ps +
+      k_tod = abs_real(e_lock) > 10.0 ? $ceil($ln(abs_real(e_lock) / 10.0) / -$ln(1.0 - kp)) : 0.0;
+      align_bound = (abs_real(r_lock) + abs_real(e_lock)) / amax_ps + k_tod * sync_epochs +
           $ceil($ln(8.0 * amax_ps / 10.0) / -$ln(1.0 - 2.0 ** (-3))) + real'(LOSS_LOCK_CNT) + 2.0;
       check(realigned_at > 0 && real'(realigned_at - relocked_at) <= align_bound * real'(LOSS_EPOCH_FS),
             $sformatf(
-            "aligned again %.1f us after the jump, %.1f us after re-lock, bound %.1f us (residue %.1f ps and TOD error %.1f ps at re-lock, %.1f ps per epoch)",
+            "aligned again %.1f us after the jump, %.1f us after re-lock, bound %.1f us (residue %.1f ps and TOD error %.1f ps at re-lock, %.1f ps per epoch, %0d Syncs of the time loop)",
             fs_to_us(realigned_at - jump_fs), fs_to_us(realigned_at - relocked_at),
-            align_bound * fs_to_us(LOSS_EPOCH_FS), r_lock, e_lock, amax_ps));
+            align_bound * fs_to_us(LOSS_EPOCH_FS), r_lock, e_lock, amax_ps, int'(k_tod)));
     end
 
     // Hold alignment afterwards. The residue may pass zero on the far side, but never by
