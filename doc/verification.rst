@@ -1379,11 +1379,14 @@ Re-lock                  19 epochs of slew (300 ns at 16 ns per epoch), 38
                          from 150 ns below ``LOCK_OFS_THR``, 20 Sync
                          intervals at ``TIME_KP`` 0.25 and ``LOCK_CNT`` + 2
                          epochs, 744 us in all
-Re-align                 After re-lock, (\|r\| + \|e\|) / m + t +
+Re-align                 After re-lock, (\|r\| + \|e\|) / m + k + t +
                          ``LOCK_CNT`` + 2 epochs, with r the residue of
                          ``m_tod_*`` against the 2.56 ns grid and e the TOD
                          error, both measured by the plant at re-lock. m
-                         is ``ALIGN_MAX`` x T (10 ps), and t =
+                         is ``ALIGN_MAX`` x T (10 ps). k is the epochs of
+                         ceil(ln(\|e\| / 10 ps) / -ln(0.75)) Sync intervals,
+                         in which ``TIME_KP`` brings the TOD error, and the
+                         residue that moves with it, below 10 ps. t =
                          ceil(ln(8 m / 10 ps) / -ln(7/8)) epochs (16) cover
                          the ``ALIGN_GAIN`` tail from 8 m to 10 ps
 After re-alignment       ``aligned`` set in every poll for 150 us, the plant's
@@ -1394,8 +1397,12 @@ Records                  As for the loss tests, at least 20 RX and 8 TX
 
 Without the alignment feed-forward the residue passed zero by up to 11 ps
 after re-alignment (seeds 2 and 3), because the phase loop lagged the
-setpoint ramp of 5 ps per epoch. The specification keeps ``aligned`` up to
-``UNALIGN_THR``, so that is the limit the test applies.
+setpoint ramp of 5 ps per epoch. With the feed-forward and 10 ps per epoch,
+seed 1 passed zero by 1.7 ps and aligned again 251.7 us after re-lock
+against a bound of 279.5 us. At 10 ps the time loop's settling sets the
+re-align time, which the bound without k did not cover (209.2 us). The
+specification keeps ``aligned`` up to ``UNALIGN_THR``, so that is the limit
+the test applies.
 
 Results
 ^^^^^^^
