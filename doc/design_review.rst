@@ -440,23 +440,11 @@ already name.
        and the timestamps in the first milliseconds after alignment were 15
        to 21 ps off the master on average.
      - minor
-     - Each alignment move a is fed forward into the FFW of the same
-       update as a x 2^(16-N), ahead of the FFW limits, so the core clock
-       makes the move in its own epoch and neither integrator takes up the
-       ramp rate. The holdover average leaves the feed-forward out. The
-       DDMTD tracker still lags a change of the core frequency, so the user
-       guide limits ``ALIGN_MAX`` to an eighth of ``UNLOCK_PH_THR`` and a
-       reversal of the feed-forward to ``FFW_DMAX``, and the testbench
-       programs 10 ps instead of 5 ps. With 20 ps at N = 10 the residue
-       jumps of a pending step reversed the moves, and
-       ``top-reconfig_asym`` lost lock.
-     - ``unit-servo``, ``unit-servo_smoke`` and ``unit-servo_model`` (the
-       feed-forward against the reference model, the smoke testbench's own
-       model and directed cases), the reconfiguration and loss tests with
-       the feed-forward left out of their FFW predictions and holdover
-       averages, and the alignment time and largest residue past zero of
-       ``top-lock_m20_2step_p1_n16_d8`` and
-       ``top-lock_p20_2step_p1_n16_d8`` in ``make long``.
+     - None yet. Every figure is within its target. Feeding the alignment
+       rate forward into the FFW would remove the overshoot and allow a
+       larger ``ALIGN_MAX``. It is in the known issues.
+     - ``top-lock_m20_2step_p1_n16_d8`` and ``top-lock_m20_2step_p8_n16_d64``
+       in ``make long``.
    * - C11
      - The interface did not give the outcome of a core reset during an APB
        transfer, of a switchover candidate on the reference port, or of a

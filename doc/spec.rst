@@ -1569,22 +1569,14 @@ Holdover
 Every phase-locked update ends by updating the averages from the new ``ffw``
 and ``trim``::
 
-   ffw_b    = clamp(ffw - f, A_f)
-   ffw_avg  = ffw_avg + rsh(ffw_b - ffw_avg, 4)      when locked is set
+   ffw_avg  = ffw_avg + rsh(ffw - ffw_avg, 4)        when locked is set
    trim_avg = trim_avg + rsh(trim - trim_avg, 4)
-   ffw_avg  = ffw_b, trim_avg = trim                 otherwise
+   ffw_avg  = ffw, trim_avg = trim                   otherwise
 
 ``locked`` is the value just judged by the same update. Before lock the
 averages therefore follow the loop, and a holdover before lock keeps the
-values of the last phase-locked update. f is the alignment feed-forward of
-the same update (see Arithmetic), which is left out of the average because
-it belongs to the setpoint ramp and not to the frequency of the reference.
-``ffw - f`` is formed exactly, and A_f is the FFW range of the same update.
-While the FFW rate limit spreads a change of f, ``ffw - f`` differs from the
-loop value by the part of f not yet made, and the average takes that in.
-The user guide's rule on ``ALIGN_MAX`` keeps every change of f within
-``FFW_DMAX`` to avoid it. Other updates leave the averages alone, except
-that a clear ``servo_en`` clears them.
+values of the last phase-locked update. Other updates leave the averages
+alone, except that a clear ``servo_en`` clears them.
 
 The holdover move runs at the entry to HOLD and at every update in HOLD
 that does not exit. It drives the FFW towards the average through the normal
@@ -1626,10 +1618,7 @@ Phase-locked update (e and phases in 2^-32 cycles)::
    p_f     = gain(FREQ_KP, e)
    k_f     = gain(FREQ_KI, e)
    i_try   = sat64(I_f + k_f)
-   ffw_raw = sat64(sat64(p_f + f) + i_try)
-
-f is the alignment feed-forward below, and zero in an update in which the
-alignment does not run.
+   ffw_raw = sat64(p_f + i_try)
 
 Both updates then limit the FFW in range and rate, with ``FFW_MAX`` above
 0x7FFFFFFF acting as 0x7FFFFFFF::
@@ -1646,27 +1635,9 @@ into the limit, that is k_f > 0 and ``ffw_raw`` > ``ffw``, or k_f < 0 and
 Alignment uses the ``sp`` from before the update, so e is formed first::
 
    a  = clamp(gain(ALIGN_GAIN, r), ALIGN_MAX)
-   f  = a x 2^(16-N)                                   (2^-48)
    sp = (sp + a) mod 2^32
 
 ``m_align_move`` is a (32 bits signed), and the TOD moves by -a x T.
-
-The feed-forward f is the FFW that advances the core clock by a in one
-epoch (a x 2^-32 cycles in 2^N cycles), so the clock follows the setpoint
-in the epoch of each move, and the TOD move of the same epoch leaves the
-offset unchanged. Without f the phase loop would follow a run of moves only
-through its error, its integrator would take up the ramp rate, and the
-phase would pass the target when the moves stop. f is exact, at most 38 bits
-signed (N = 10), and has no limit of its own. It enters ``ffw_raw`` ahead of
-the FFW range and rate limits, so a change of f by more than ``FFW_DMAX``
-from one update to the next is spread over several epochs, and the phase
-loop takes up the part of the move that the clock has not made. The
-conditional integration applies to the sum as it stands. f is zero in
-every update in which the alignment does not run (``align_en`` clear, not
-PLL, no ``ph_ok``, holdover, handover), so the FFW returns to the loop
-value at the next such update, again through ``FFW_DMAX``. A change of
-``ALIGN_GAIN`` or ``ALIGN_MAX`` acts on the a and f of the next update, and
-the FFW rate limit bounds the step.
 
 Time loop (o in 2^-16 ns)::
 
@@ -1685,9 +1656,7 @@ floating-point loop that has the same gains, no limits and the same phase
 samples, and that starts from the same ``sp``, ``I_f`` and FFW, the FFW of
 the k-th phase-locked update after a phase step or a frequency ramp must
 therefore lie within (k + 1)/2 LSB (2^-48), as long as neither FFW limit is
-reached and ``FREQ_KP`` does not change. With the alignment running, the
-floating-point loop adds the same f, formed from the same a, since f has
-no rounding of its own.
+reached and ``FREQ_KP`` does not change.
 
 Gain changes
 ^^^^^^^^^^^^
@@ -1719,7 +1688,7 @@ by the first phase-locked update after a commit that changed ``FREQ_KP``
 (``commit_applied`` in cycle E + 1), and d_f is zero while ``FREQ_KP`` stays
 the same. When e equals the ``e_p`` of the previous update, ``ffw_raw`` is
 exactly the value the old gain would have given, so the FFW moves only by
-k_f and by the change of f at the commit epoch. The FFW limits and
+k_f at the commit epoch, and not at all when k_f is zero. The FFW limits and
 the saturation of ``I_f`` still apply.
 
 A commit made in FLL or in holdover has no effect, because the servo returns
@@ -1943,9 +1912,9 @@ update instead (sp = (ph[r] + ``e_p``) mod 2^32). ``mto_regs`` qualifies a
 switchover only with ``ph_ok`` of r high in cycle E. The update then runs as usual on port r, so it
 takes ``ph``, ``ph_ok``, ``link``, ``stopped``, ``in_range`` and the phase
 sample flag of port r. e equals the error against r_old, or ``e_p`` when the
-phase of r_old is not trusted, the alignment adds a
-to the rebased ``sp`` and f to ``ffw_raw`` as in any phase-locked update,
-and a holdover entry or a hold keeps the rebased ``sp``. The switchover itself changes nothing else. The state stays PLL unless
+phase of r_old is not trusted, the alignment adds
+to the rebased ``sp``, and a holdover entry or a hold keeps the rebased
+``sp``. The switchover itself changes nothing else. The state stays PLL unless
 the usual rules leave it, ``locked``, ``aligned`` and the gap counts are not
 cleared, and ``exch_reseed`` is not pulsed. ``sts_switchover`` pulses in
 cycle E + 64 and sets ``IRQ_STATUS.switchover``. The reference channel

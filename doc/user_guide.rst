@@ -289,25 +289,11 @@ needs ``LOCK_CNT`` consecutive epochs with the phase error below
 loop is on. ``aligned`` needs ``locked`` and ``LOCK_CNT`` epochs with the
 residue of the TOD against the clock grid below ``ALIGN_THR``.
 
-Alignment moves the setpoint by up to ``ALIGN_MAX`` per epoch and feeds the
-same move forward into the FFW, so the core clock makes each move in the
-epoch that asks for it. Two rules limit ``ALIGN_MAX``:
-
-* ``UNLOCK_PH_THR`` must be at least eight times ``ALIGN_MAX``. The DDMTD
-  tracker follows a change of the core frequency only through its own
-  filter (alpha 1/4 and beta 1/16 per beat), so its phase lags the start
-  of a run of moves by two to three moves, and a run that reverses (a residue that jumps, for example
-  while a pending step drains) doubles that. A lower threshold can clear
-  ``locked`` whenever alignment starts or turns.
-* 2 x ``ALIGN_MAX`` x 2^(16-N) must not exceed ``FFW_DMAX``. The
-  feed-forward of a full move is ``ALIGN_MAX`` x 2^(16-N) FFW LSBs, and a
-  reversal changes it by twice that. A larger change is spread over several
-  epochs by the FFW rate limit, and the phase loop then has to make up the
-  rest through its error.
-
-The testbench programs the largest value both rules allow with the values
-below, 10 ps at every N. A residue of half a cycle is then removed in about
-135 epochs (23 ms at N = 16).
+Set ``UNLOCK_PH_THR`` to at least twice ``ALIGN_MAX``/alpha. Alignment moves
+the setpoint by up to ``ALIGN_MAX`` per epoch, and the phase loop lags such a
+ramp by about ``ALIGN_MAX``/alpha while it starts, so a lower threshold can
+clear ``locked`` when alignment begins. With the values below the lag is
+40 ps against an unlock threshold of 80 ps.
 
 Gains
 ^^^^^
@@ -341,7 +327,7 @@ Register              Value         Meaning
 ``FFW_MAX``           0x0D1B7176    200 ppm
 ``FFW_DMAX``          0x80000000    7.6 ppm per epoch
 ``SLEW_MAX``          0x00100000    16 ns of slew per 2^N cycles
-``ALIGN_MAX``         0x01000000    10 ps of alignment per epoch
+``ALIGN_MAX``         0x00800000    5 ps of alignment per epoch
 ``TRIM_MAX``          0x002A0000    About 1 ppm of TOD rate
 ``LOCK_PH_THR``       0x01000000    10 ps
 ``UNLOCK_PH_THR``     0x08000000    80 ps

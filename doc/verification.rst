@@ -162,16 +162,16 @@ Register              Value               Reason
 ``TIME_KP``           mant 1, shift 2     1/4 of each offset
 ``TIME_KI``           mant 1, shift N-25  1/64 of the full-rate correction
 ``ALIGN_GAIN``        mant 1, shift 3     1/8 of the residue per epoch
-``ALIGN_MAX``         0x01000000          10 ps per epoch, the largest
-                                          value that the user guide's two
-                                          rules allow with ``FFW_DMAX``
-                                          and ``UNLOCK_PH_THR`` below
+``ALIGN_MAX``         0x00800000          5 ps per epoch, so the phase
+                                          loop lags the setpoint ramp by
+                                          about 40 ps (5 ps / alpha), and
+                                          0.5 cycle is removed in 256 epochs
 ``FFW_MAX``           0x0D1B7176          200 ppm
 ``FFW_DMAX``          0x80000000          7.6 ppm per epoch
 ``SLEW_MAX``          0x00100000          16 ns per epoch
 ``TRIM_MAX``          0x002A0000          about 1 ppm of the TOD rate
 ``LOCK_PH_THR``       0x01000000          10 ps, above the phase noise
-``UNLOCK_PH_THR``     0x08000000          80 ps
+``UNLOCK_PH_THR``     0x08000000          80 ps, twice the ramp lag
 ``LOCK_OFS_THR``      0x00010000          1 ns
 ``UNLOCK_OFS_THR``    0x00100000          16 ns
 ``ALIGN_THR``         0x01000000          10 ps
@@ -246,11 +246,8 @@ loop with 3 epochs of delay locks from 60 ppm with these gains and from
 At N = 14 an epoch is 42 us and at N = 16 it is 168 us, so acquisition and
 alignment take longer than CI allows. These runs are in ``make long``, with
 ``+SECOND_SHIFT_MS`` putting a second boundary after the alignment. Alignment
-moves at most ``ALIGN_MAX`` (10 ps) per epoch, so a residue near half a cycle
-takes about 135 epochs to remove, 23 ms at N = 16. Each run notes the
-residue of ``m_tod_*`` against the 2.56 ns grid at the time loop start, the
-alignment time from there, and the residue's largest excursion past zero,
-sampled every 1024 cycles.
+moves at most ``ALIGN_MAX`` (5 ps) per epoch, so a residue near half a cycle
+takes 256 epochs to remove, 43 ms at N = 16.
 
 ==============================  =====  =======  ============  ===========  ===========  =====
 Test                            Lock   Aligned  Periodic      RX           TX           PPS
@@ -266,11 +263,9 @@ Test                            Lock   Aligned  Periodic      RX           TX   
 ``lock_m20_2step_p8_n16_d64``   9.06   15.77    -20.6, -32.2  14.8, 26.1   15.1, 27.8   -2.7
 ==============================  =====  =======  ============  ===========  ===========  =====
 
-The table was measured before the alignment feed-forward, with ``ALIGN_MAX``
-at 5 ps, and has not been measured again since. From +20 ppm at N = 16 the
-servo locked with a residue of about 1.2 ns, which alignment then removed at
-5 ps per epoch, so these lines run 90 ms and ended about 73 ms after the
-start. The eight-port runs report port 0, the reference
+From +20 ppm at N = 16 the servo locked with a residue of about 1.2 ns, which
+alignment removes at 5 ps per epoch, so these lines run 90 ms and end about
+73 ms after the start. The eight-port runs report port 0, the reference
 port. From +20 ppm the eight-port run gave the figures of the one-port run.
 From -20 ppm it locked and aligned in the same epochs as the one-port run,
 and its shorter window (``+SECOND_SHIFT_MS=20``) gives other means.
@@ -278,10 +273,10 @@ and its shorter window (``+SECOND_SHIFT_MS=20``) gives other means.
 In the -20 ppm two-step runs at N = 16 the timestamps were 11 to 15 ps late
 on average against the master's time, but within 10 ps of the slave's own
 TOD. The error is the time loop's remaining offset during the window and not
-the timestamping's. The status lines showed the alignment ramp overshooting,
+the timestamping's. The status lines show the alignment ramp overshooting,
 with the residue passing zero by up to 56 ps, because the time loop's
-integrator had taken up the ramp rate when the ramp ended. The alignment
-feed-forward was added against that cause.
+integrator has taken up the ramp rate when the ramp ends. It is within the
+targets.
 
 Reset and step tests
 ~~~~~~~~~~~~~~~~~~~~
@@ -1182,8 +1177,7 @@ Test                       Stimulus and expected result
                            second less the slave's TOD error at that time.
 ``reconfig_ffw_limit``     ``ASYM[0]`` starts 0.25 ns above the fiber's
                            asymmetry. Once locked, ``FFW_DMAX`` = 0x03000000
-                           is committed with ``ALIGN_MAX`` = 0x00800000
-                           (5 ps) and, 10 epochs later, the
+                           is committed alone and, 10 epochs later, the
                            right ``ASYM[0]``. The TOD then sits about 0.1
                            cycle off the grid, and the alignment ramps the
                            setpoint at ``ALIGN_MAX``, so the FFW must move
@@ -1208,15 +1202,15 @@ FFW rate limit
 The other tests keep ``FFW_DMAX`` at 7.6 ppm per epoch, so the limit is
 never reached while they are locked. ``reconfig_ffw_limit`` makes it bind.
 A setpoint ramp of ``ALIGN_MAX`` per epoch needs an FFW of ``ALIGN_MAX`` x
-2^(16-N) LSB, which is 2^29 LSB (1.91 ppm) at N = 10 for 5 ps. The alignment
-feed-forward asks for that step at the first move. The test commits
-0x03000000 (0.179 ppm), so the FFW climbs at the limit for about 11 epochs
-at the start of the ramp and the phase loop takes up the part of the moves
-the clock has not made. This breaks the user guide's rule on ``ALIGN_MAX``
-on purpose, and the 5 ps keeps the lag below ``UNLOCK_PH_THR`` (80 ps), so
-the lock must hold. The phase error of the ramp is noted by the test. The
-figures of a model of the loop without the feed-forward (a hold of 9 to 12
-epochs and a phase error peak of 35 to 44 ps) were not worked out again.
+2^(16-N) LSB, which is 2^29 LSB (1.91 ppm) at N = 10. Without a limit the
+loop starts that move with a step of ``FREQ_KP`` x ``ALIGN_MAX`` = 2^26 LSB
+(0.24 ppm), and its steps grow to about 0.3 ppm. The test commits three
+quarters of the first step, 0x03000000 (0.179 ppm). A model of the limited
+loop, with the integrator hold of the specification and 1 to 3 epochs of
+delay in the phase measurement, holds the step at the limit for 9 to 12
+epochs at the start of the ramp, and its phase error peaks at 35 to 44 ps.
+That is below ``UNLOCK_PH_THR`` (80 ps), so the lock must hold. Ten times the
+value is above every step of the ramp, and then no epoch is held.
 
 Once a limit has held ``I_f``, the FFW formula of the firmware checks no
 longer applies. This test therefore runs ``servo_model`` from the reference
@@ -1386,28 +1380,20 @@ Re-lock                  19 epochs of slew (300 ns at 16 ns per epoch), 38
                          from 150 ns below ``LOCK_OFS_THR``, 20 Sync
                          intervals at ``TIME_KP`` 0.25 and ``LOCK_CNT`` + 2
                          epochs, 744 us in all
-Re-align                 After re-lock, (\|r\| + \|e\|) / m + k + t +
+Re-align                 After re-lock, (\|r\| + \|e\|) / 5 ps + 11 +
                          ``LOCK_CNT`` + 2 epochs, with r the residue of
                          ``m_tod_*`` against the 2.56 ns grid and e the TOD
-                         error, both measured by the plant at re-lock. m
-                         is ``ALIGN_MAX`` x T (10 ps). k is the epochs of
-                         ceil(ln(\|e\| / 10 ps) / -ln(0.75)) Sync intervals,
-                         in which ``TIME_KP`` brings the TOD error, and the
-                         residue that moves with it, below 10 ps. t =
-                         ceil(ln(8 m / 10 ps) / -ln(7/8)) epochs (16) cover
-                         the ``ALIGN_GAIN`` tail from 8 m to 10 ps
+                         error, both measured by the plant at re-lock. 5 ps
+                         is ``ALIGN_MAX`` x T, and 11 epochs cover the
+                         ``ALIGN_GAIN`` tail from 40 ps to 10 ps
 After re-alignment       ``aligned`` set in every poll for 150 us, the plant's
                          residue within ``UNALIGN_THR`` (40 ps), and no
                          overshoot past zero beyond 40 ps
 Records                  As for the loss tests, at least 20 RX and 8 TX
 =======================  =====================================================
 
-Without the alignment feed-forward the residue passed zero by up to 11 ps
-after re-alignment (seeds 2 and 3), because the phase loop lagged the
-setpoint ramp of 5 ps per epoch. With the feed-forward and 10 ps per epoch,
-seed 1 passed zero by 1.7 ps and aligned again 251.7 us after re-lock
-against a bound of 279.5 us. At 10 ps the time loop's settling sets the
-re-align time, which the bound without k did not cover (209.2 us). The
+The residue passes zero by up to 11 ps after re-alignment (seeds 2 and 3),
+because the phase loop lags the setpoint ramp of 5 ps per epoch. The
 specification keeps ``aligned`` up to ``UNALIGN_THR``, so that is the limit
 the test applies.
 
@@ -2073,7 +2059,7 @@ M15    ``mto_tod_pulse.v`` 54          Equivalent, proved with PDR
 M17    ``mto_ddmtd_tracker.v`` 117     Equivalent, proved with SAT
 M18    ``mto_exch_chan.v`` 89          Gone (the line left the channel)
 M19    ``mto_exch_gate.v`` 253         Gone (the line left the gate)
-M27    ``mto_servo.v`` 651             Waived, see the table
+M27    ``mto_servo.v`` 618             Waived, see the table
 M29    ``mto_ram_1r1w.v`` 65           Equivalent, proved with SAT for the
                                        123-bit, 64-entry record FIFO
 M37    ``mto_ddmtd_tracker.v`` 188     Killed by the ``tb_ddmtd`` helper
@@ -2097,7 +2083,7 @@ M46    ``mto_rxts.v`` 515              data     Killed by a check of ``tb_rxts``
 M47    ``mto_rxts.v`` 561              control  Killed by a check of ``tb_rxts``
 M48    ``mto_txts.v`` 84               control  Killed by the ``a_slot_count`` assertion
 M49    ``mto_rxts.v`` 377              data     Killed by a check of ``tb_rxts``
-M50    ``mto_servo.v`` 543             data     Killed by the ``slew_add`` compare of the low saturation case
+M50    ``mto_servo.v`` 515             data     Killed by the ``slew_add`` compare of the low saturation case
 M51    ``mto_servo_add.v`` 36          data     Killed by the FFW check of the high saturation case
 M52    ``mto_regs_decode.v`` 296       control  Killed by a PSLVERR check of ``tb_regs``
 M53    ``mto_exch_diff.v`` 115         data     Killed by the reference channel of ``tb_exch``
@@ -2476,21 +2462,6 @@ result by at most 1/2 LSB. The proportional term therefore differs by at most
 must lie within (k + 1)/2 LSB (2^-48) of the floating-point value. The test
 also fails if the range or rate limit was reached, because the floating-point
 loop has none.
-
-A third test locks afresh and applies the phase step while the alignment
-ramps the setpoint from a residue of 2^24 (10 ps) at ``ALIGN_MAX`` 0x00100000.
-The floating-point loop moves its setpoint by the same a and adds the same
-feed-forward a x 2^(16-N) to its FFW, so the same bound applies. At least
-eight of its updates must carry an alignment move.
-
-``tb_servo_model`` checks the servo model alone, with no design, against
-values worked by hand from the update formulas: the feed-forward at N = 10
-and N = 16 and with a negative residue, the FFW range and rate limits and
-the held integrator with the feed-forward in the sum, the average without
-the feed-forward, the nested ``sat64``, the return of the FFW through
-``FFW_DMAX`` when the alignment stops, a ``FREQ_KP`` commit, a switchover,
-and the updates that carry no feed-forward. Run it with ``make
-unit-servo_model``.
 
 Results
 ~~~~~~~

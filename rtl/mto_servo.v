@@ -350,8 +350,6 @@ module mto_servo #(
   wire [63:0] ffw_avg_wide = {{(64 - FFW_W) {ffw_avg[FFW_W-1]}}, ffw_avg};
   wire [63:0] freq_try;
   wire [63:0] ffw_raw;
-  wire [63:0] align_ff;
-  wire [63:0] prop_ff;
   reg  [63:0] raw_a;
   reg  [63:0] raw_b;
 
@@ -361,7 +359,7 @@ module mto_servo #(
       raw_a = ffw_avg_wide;
       raw_b = 64'd0;
     end else if (pll_mode) begin
-      raw_a = prop_ff;
+      raw_a = gain_kp_reg;
       raw_b = freq_try;
     end else begin
       raw_a = ffw_wide;
@@ -371,15 +369,6 @@ module mto_servo #(
 
   wire [63:0] freq_diff;
   wire [63:0] freq_base;
-
-  // Add the alignment feed-forward to the proportional term (p_f + f)
-  mto_servo_add u_add_ff (
-      .clk(clk),
-      .a  (gain_kp_reg),
-      .b  (align_ff),
-      .sub(1'b0),
-      .y  (prop_ff)
-  );
 
   // Form the gain change transfer, gain(kp_p, e_p) - gain(FREQ_KP, e_p)
   mto_servo_add u_add_diff (
@@ -487,23 +476,6 @@ module mto_servo #(
     end
   end
 
-  // Leave the feed-forward out of the holdover average, clamp(ffw - f, A_f)
-  reg signed  [FFW_W+1:0] ffw_base_reg;
-  reg         [FFW_W-1:0] ffw_base_lim_reg;
-
-  wire signed [     64:0] ffw_base_wide = {{(63 - FFW_W) {ffw_base_reg[FFW_W+1]}}, ffw_base_reg};
-
-  always @(posedge clk) begin
-    ffw_base_reg <= {{2{ffw_new_reg[FFW_W-1]}}, ffw_new_reg} - align_ff[FFW_W+1:0];
-    if (ffw_base_wide > ffw_cap) begin
-      ffw_base_lim_reg <= ffw_cap[FFW_W-1:0];
-    end else if (ffw_base_wide < -ffw_cap) begin
-      ffw_base_lim_reg <= -ffw_cap[FFW_W-1:0];
-    end else begin
-      ffw_base_lim_reg <= ffw_base_reg[FFW_W-1:0];
-    end
-  end
-
   // Form the time loop terms
 
   wire        [63:0] time_try;
@@ -577,11 +549,6 @@ module mto_servo #(
   wire time_update = pll_update && cfg_time_en && smp_ofs_new;
   wire align_update = pll_update && cfg_align_en;
 
-  // Scale the move to the FFW that makes it in one epoch, a x 2^(16-N)
-  wire signed [63:0] align_ext = {{32{align_reg[31]}}, align_reg};
-
-  assign align_ff = align_update ? align_ext <<< (16 - N) : 64'd0;
-
   // Rebase and align the setpoint
 
   reg [PH_W-1:0] rebase_reg;
@@ -622,7 +589,7 @@ module mto_servo #(
       .err               (err_reg),
       .ofs_cur           (ofs_cur_reg),
       .res               (smp_res),
-      .ffw_base          (ffw_base_lim_reg),
+      .ffw_new           (ffw_new_reg),
       .trim_next         (time_update ? trim_new_reg : trim_reg),
       .locked            (locked),
       .aligned           (aligned),

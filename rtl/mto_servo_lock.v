@@ -22,7 +22,7 @@ module mto_servo_lock (
     input wire [  `MTO_PH_W-1:0] err,
     input wire [ `MTO_OFS_W-1:0] ofs_cur,
     input wire [           31:0] res,
-    input wire [ `MTO_FFW_W-1:0] ffw_base,
+    input wire [ `MTO_FFW_W-1:0] ffw_new,
     input wire [`MTO_TRIM_W-1:0] trim_next,
 
     output wire                   locked,
@@ -164,7 +164,7 @@ module mto_servo_lock (
 
   always @(posedge clk) begin
     trim_next_reg <= trim_next;
-    ffw_avg_diff_reg <= {ffw_base[FFW_W-1], ffw_base} - {ffw_avg_reg[FFW_W-1], ffw_avg_reg};
+    ffw_avg_diff_reg <= {ffw_new[FFW_W-1], ffw_new} - {ffw_avg_reg[FFW_W-1], ffw_avg_reg};
     trim_avg_diff_reg <= {trim_next_reg[TRIM_W-1], trim_next_reg} -
                          {trim_avg_reg[TRIM_W-1], trim_avg_reg};
     ffw_avg_new_reg <= ffw_avg_reg +
@@ -197,7 +197,7 @@ module mto_servo_lock (
         ffw_avg_reg  <= ffw_avg_new_reg;
         trim_avg_reg <= trim_avg_new_reg;
       end else if (pll_update) begin
-        ffw_avg_reg  <= ffw_base;
+        ffw_avg_reg  <= ffw_new;
         trim_avg_reg <= trim_next_reg;
       end
     end

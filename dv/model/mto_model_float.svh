@@ -1,8 +1,6 @@
 // Floating-point loop model
 
 class loop_float;
-  int  log2n;
-
   // Gains as real factors
   real fll_k;
   real freq_kp;
@@ -18,8 +16,7 @@ class loop_float;
   real trim;
   real slew;
 
-  function new(int log2n);
-    this.log2n = log2n;
+  function new();
     reset();
   endfunction
 
@@ -63,13 +60,12 @@ class loop_float;
     i_f = ffw;
   endfunction
 
-  // Phase loop step with the alignment move a, whose feed-forward joins the FFW
-  function real pll_step(real ph, real a = 0.0);
+  // Phase loop step
+  function real pll_step(real ph);
     real e;
     e   = wrap_phase(sp - ph);
     i_f = i_f + freq_ki * e;
-    ffw = freq_kp * e + i_f + a * (2.0 ** (16 - log2n));
-    sp  = sp + a;
+    ffw = freq_kp * e + i_f;
     return ffw;
   endfunction
 

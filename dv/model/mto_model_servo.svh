@@ -100,9 +100,6 @@ class servo_model;
   int                 ph_gap;
   int                 ofs_gap;
 
-  // Alignment feed-forward of the last update, 2^-48
-  longint             align_ffw;
-
   // Events of the last update, for coverage
   bit                 hit_ffw_max;
   bit                 hit_ffw_dmax;
@@ -151,7 +148,6 @@ class servo_model;
     kp_p = 0;
     ph_gap = 0;
     ofs_gap = 0;
-    align_ffw = 0;
   endfunction
 
   function void clear_lock();
@@ -193,7 +189,7 @@ class servo_model;
   // One epoch update
   function servo_out_t step(servo_in_t in, servo_cfg_t cfg);
     servo_out_t o;
-    wide_t e, d_f, p_f, k_f, i_try, ffw_raw, a, f, a_f, ffw_b, k_t, t_try, a_t, abs_e, abs_o, abs_r;
+    wide_t e, d_f, p_f, k_f, i_try, ffw_raw, a, k_t, t_try, a_t, abs_e, abs_o, abs_r;
     logic signed [31:0] e32;
     logic signed [39:0] ffw_new;
     bit pll_update;
@@ -220,7 +216,6 @@ class servo_model;
     sat_hi.delete();
     sat_lo.delete();
     pll_update = 0;
-    align_ffw = 0;
 
     // Run on the new port for a switchover and on the port of cycle E otherwise
     ref_change = (in.ref_new != in.ref_old);
@@ -311,20 +306,10 @@ class servo_model;
       moved_i_f = (d_f != 0);
       i_f = 64'(sat64(wide_t'(i_f) + d_f, "i_f"));
 
-      // Alignment move from the residue and the FFW that makes it in one epoch
-      a = 0;
-      f = 0;
-      if (cfg.align_en) begin
-        a = clamp(gain(cfg.align_gain, wide_t'($signed(in.res))), wide_t'(cfg.align_max));
-        hit_align_max = (a != gain(cfg.align_gain, wide_t'($signed(in.res))));
-        f = wide_t'($signed(a[31:0])) <<< (16 - log2n);
-      end
-      align_ffw = longint'(f);
-
       p_f = gain(cfg.freq_kp, e);
       k_f = gain(cfg.freq_ki, e);
       i_try = sat64(wide_t'(i_f) + k_f, "i_try");
-      ffw_raw = sat64(sat64(p_f + f, "p_f") + i_try, "ffw_raw");
+      ffw_raw = sat64(p_f + i_try, "ffw_raw");
       ffw_new = limit_ffw(ffw_raw, cfg);
       if (wide_t'(ffw_new) != ffw_raw &&
           ((k_f > 0 && ffw_raw > wide_t'(ffw_new)) || (k_f < 0 && ffw_raw < wide_t'(ffw_new))))
@@ -335,8 +320,10 @@ class servo_model;
       e_p = e32;
       kp_p = cfg.freq_kp;
 
-      // Move the setpoint after e was formed
+      // Alignment
       if (cfg.align_en) begin
+        a = clamp(gain(cfg.align_gain, wide_t'($signed(in.res))), wide_t'(cfg.align_max));
+        hit_align_max = (a != gain(cfg.align_gain, wide_t'($signed(in.res))));
         sp = sp + a[31:0];
         o.align_valid = 1;
         o.align_move = a[31:0];
@@ -380,15 +367,12 @@ class servo_model;
         algn_cnt = 0;
       end
 
-      // Holdover averages, without the feed-forward. A_f is formed here rather than in a class
-      // function, because Verilator 5.052 returned a wrong wide_t from such a function.
-      a_f = wide_t'((cfg.ffw_max > 32'h7FFF_FFFF) ? 32'h7FFF_FFFF : cfg.ffw_max) <<< 8;
-      ffw_b = clamp(wide_t'(ffw) - f, a_f);
+      // Holdover averages
       if (locked) begin
-        ffw_avg  = 40'(wide_t'(ffw_avg) + rsh(ffw_b - wide_t'(ffw_avg), 4));
+        ffw_avg  = 40'(wide_t'(ffw_avg) + rsh(wide_t'(ffw) - wide_t'(ffw_avg), 4));
         trim_avg = 40'(wide_t'(trim_avg) + rsh(wide_t'(trim) - wide_t'(trim_avg), 4));
       end else begin
-        ffw_avg  = 40'(ffw_b);
+        ffw_avg  = ffw;
         trim_avg = trim;
       end
     end else begin

@@ -14,8 +14,6 @@
   // Per-epoch records
   longint ep_cycle[$];
   bit ep_phok[$];
-  longint ep_res[$];
-  bit ep_align_en[$];
   longint ep_ffw[$];
   longint ep_tod60_ns[$];
   longint ep_tod60_frac[$];
@@ -65,11 +63,9 @@
       if (dut.epoch) begin
         ep_cycle.push_back(cycles);
         ep_phok.push_back(dut.ph_ok[0]);
-        ep_res.push_back(longint'(signed'(dut.tod_res)));
       end
       if (ep_cycle.size() > 0) begin
         since = cycles - ep_cycle[$];
-        if (since == 1) ep_align_en.push_back(dut.cfg_align_en);
         if (since == 60) begin
           ep_tod60_ns.push_back(tod_ns_now());
           ep_tod60_frac.push_back(longint'(m_tod_frac));
@@ -230,33 +226,23 @@
     return x > a ? a : (x < -a ? -a : x);
   endfunction
 
-  // Alignment feed-forward of a phase-locked update of epoch i, which the average leaves out
-  function automatic longint ep_align_ffw(int i);
-    mto_model_pkg::wide_t a;
-    if (i >= ep_align_en.size() || !ep_align_en[i]) return 0;
-    a = mto_model_pkg::clamp(mto_model_pkg::gain(23'(gain_reg(1, 3)), ep_res[i]),
-                             mto_model_pkg::wide_t'(align_max_reg(DDMTD_LOG2N)));
-    return longint'(a) <<< (16 - DDMTD_LOG2N);
-  endfunction
-
   // Holdover FFW error for one lock onset
   function automatic longint hold_ffw_error(int onset, int hold_at, int hold_end,
                                             output longint avg_out);
-    longint avg, f, worst, e, b;
+    longint avg, f, worst, e;
     bit [31:0] sts;
     bit locked, known;
     int at;
 
-    avg = clamp_to(ep_ffw[onset-1] - ep_align_ffw(onset - 1), LOSS_FFW_LIMIT);
+    avg = ep_ffw[onset-1];
     locked = 1;
     for (int i = onset; i < hold_at; i++) begin
       known = ep_status(i, sts, at);
       if (known) locked = sts[4];
       if (known && sts[2:0] != `MTO_ST_PLL) continue;
       if (!ep_phok[i]) continue;
-      b = clamp_to(ep_ffw[i] - ep_align_ffw(i), LOSS_FFW_LIMIT);
-      if (locked) avg = avg + rsh4(b - avg);
-      else avg = b;
+      if (locked) avg = avg + rsh4(ep_ffw[i] - avg);
+      else avg = ep_ffw[i];
     end
     avg_out = avg;
 
@@ -660,8 +646,7 @@
   // Step the master time while aligned
   task automatic align_step_run();
     longint deadline, jump_fs, unlocked_at, relocked_at, realigned_at;
-    real kp, slew_ns, lock_ofs_ns, sync_epochs, dreq_epochs, relock_bound, align_bound, amax_ps;
-    real k_tod;
+    real kp, slew_ns, lock_ofs_ns, sync_epochs, dreq_epochs, relock_bound, align_bound;
     real r_lock, e_lock, side, over, peak, worst_res, r;
     int k_sync, n_slew, n_filter, align_losses_after, polls_after, first, jump_at, lock_at, align_at;
     bit [31:0] sts;
@@ -729,25 +714,21 @@
           fs_to_us(relocked_at - jump_fs), relock_bound * fs_to_us(LOSS_EPOCH_FS), n_slew, n_filter,
           k_sync));
 
-    // The time loop still moves the TOD after re-lock, and the residue with it, so the re-align
-    // bound covers the plant's residue and TOD error at re-lock at ALIGN_MAX per epoch, the
-    // Syncs that TIME_KP needs to bring the TOD error below ALIGN_THR, and the ALIGN_GAIN tail
-    // from 8 x ALIGN_MAX down to ALIGN_THR.
+    // The time loop still moves the TOD after re-lock, so the re-align bound covers the
+    // plant's residue and TOD error at re-lock at ALIGN_MAX per epoch, plus the ALIGN_GAIN tail.
     if (relocked_at > 0) begin
       r_lock = plant_residue_ps(lock_at);
-      amax_ps = real'(align_max_reg(DDMTD_LOG2N)) * 2560.0 / 4294967296.0;
-      k_tod = abs_real(e_lock) > 10.0 ? $ceil($ln(abs_real(e_lock) / 10.0) / -$ln(1.0 - kp)) : 0.0;
-      align_bound = (abs_real(r_lock) + abs_real(e_lock)) / amax_ps + k_tod * sync_epochs +
-          $ceil($ln(8.0 * amax_ps / 10.0) / -$ln(1.0 - 2.0 ** (-3))) + real'(LOSS_LOCK_CNT) + 2.0;
+      align_bound = (abs_real(r_lock) + abs_real(e_lock)) / (2560.0 / 512.0) +
+          $ceil($ln(4.0) / -$ln(1.0 - 2.0 ** (-3))) + real'(LOSS_LOCK_CNT) + 2.0;
       check(realigned_at > 0 && real'(realigned_at - relocked_at) <= align_bound * real'(LOSS_EPOCH_FS),
             $sformatf(
-            "aligned again %.1f us after the jump, %.1f us after re-lock, bound %.1f us (residue %.1f ps and TOD error %.1f ps at re-lock, %.1f ps per epoch, %0d Syncs of the time loop)",
+            "aligned again %.1f us after the jump, %.1f us after re-lock, bound %.1f us (residue %.1f ps and TOD error %.1f ps at re-lock, 5 ps per epoch)",
             fs_to_us(realigned_at - jump_fs), fs_to_us(realigned_at - relocked_at),
-            align_bound * fs_to_us(LOSS_EPOCH_FS), r_lock, e_lock, amax_ps, int'(k_tod)));
+            align_bound * fs_to_us(LOSS_EPOCH_FS), r_lock, e_lock));
     end
 
-    // Hold alignment afterwards. The residue may pass zero on the far side, but never by
-    // enough to leave alignment.
+    // Hold alignment afterwards. The residue may pass zero on the far side, because the
+    // phase loop lags the setpoint ramp, but never by enough to leave alignment.
     if (realigned_at > 0) begin
       score_from.push_back(realigned_at);
       score_to.push_back(64'h7FFF_FFFF_FFFF_FFFF);

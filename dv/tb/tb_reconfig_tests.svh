@@ -46,8 +46,6 @@
     bit pstep_ok;
     longint pstep;
     longint residue;
-    longint align_ffw;
-    bit ffw_limited;
     bit [31:0] xcnt_pre;
     bit [31:0] xcnt_post;
     longint ofs_pre;
@@ -200,14 +198,6 @@
     return rc_e0 + index * RC_EPOCH;
   endfunction
 
-  // Alignment feed-forward of an update from the residue it read, in 2^-48
-  function automatic longint rc_align_ffw(longint r);
-    mto_model_pkg::wide_t a;
-    a = mto_model_pkg::clamp(mto_model_pkg::gain(rc_model_cfg.align_gain, r),
-                             mto_model_pkg::wide_t'(rc_model_cfg.align_max));
-    return longint'(a) <<< (16 - DDMTD_LOG2N);
-  endfunction
-
   // Follow the frequency loop with the servo model
   function automatic void rc_model_judge(longint k);
     rc_epoch_t e, p;
@@ -237,8 +227,7 @@
       rc_model = new(DDMTD_LOG2N);
       rc_model.state = mto_model_pkg::ST_PLL;
       rc_model.ffw = 40'(e.ffw);
-      rc_model.i_f = 64'(e.ffw - longint'(mto_model_pkg::gain(c.freq_kp, e.phase_err)) -
-                         e.align_ffw);
+      rc_model.i_f = 64'(e.ffw - longint'(mto_model_pkg::gain(c.freq_kp, e.phase_err)));
       rc_model.e_p = 32'(e.phase_err);
       rc_model.kp_p = c.freq_kp;
       rc_model_on = 1;
@@ -269,7 +258,7 @@
     in.ref_old = 0;
     in.ref_new = 0;
     in.handover = 0;
-    in.res = 32'(e.residue);
+    in.res = 0;
     in.ofs_new = 0;
     in.ofs = 0;
     o = rc_model.step(in, c);
@@ -660,10 +649,6 @@
       end
     end
 
-    // Keep the feed-forward of this update under the alignment limits in force
-    e.align_ffw = rc_align_ffw(e.residue);
-    rc_ep[k] = e;
-
     // Note the offsets that arrived since the last read
     if (rc_ep.exists(k - 1) && rc_ep[k-1].post_ok) begin
       p = rc_ep[k-1];
@@ -681,13 +666,8 @@
       if (locked && prev_locked) begin
         pred = p.ffw + longint'(mto_model_pkg::gain(23'(rc_active.freq_kp), e.phase_err)) -
             longint'(mto_model_pkg::gain(23'(rc_active.freq_kp), p.phase_err)) +
-            longint'(mto_model_pkg::gain(23'(rc_active.freq_ki), e.phase_err)) +
-            e.align_ffw - p.align_ffw;
-        // A move of exactly FFW_DMAX was limited, which leaves the next FFW unknown from the
-        // reads alone
-        e.ffw_limited = rc_abs(e.ffw - p.ffw) >= rc_lim.ffw_dmax;
-        rc_ep[k] = e;
-        if (!rc_model_on && rc_abs(pred - p.ffw) < rc_lim.ffw_dmax && !p.ffw_limited) begin
+            longint'(mto_model_pkg::gain(23'(rc_active.freq_ki), e.phase_err));
+        if (!rc_model_on && rc_abs(pred - p.ffw) < rc_lim.ffw_dmax) begin
           if (pred == e.ffw) begin
             rc_ffw_model_ok++;
           end else begin
@@ -1708,7 +1688,6 @@
 
   // Tight FFW_DMAX while the alignment ramps the frequency after an ASYM change
   localparam longint RC_LIMIT_DMAX = 64'h0300_0000;
-  localparam longint RC_LIMIT_ALIGN_MAX = 64'h0080_0000;
   localparam longint RC_LIMIT_ASYM = 64'h4000;
   localparam int RC_LIMIT_WINDOW = 30;
   localparam int RC_LIMIT_MIN_HITS = 5;
@@ -1730,19 +1709,14 @@
     check(rc_model_on, "servo model seeded from an epoch without a limit");
     if (!rc_model_on) return;
 
-    // Commit the tight limit with a smaller ALIGN_MAX. The feed-forward of a 5 ps move is
-    // 2^29 LSB, well above this FFW_DMAX, so the limit binds on the alignment ramp, while the
-    // lag stays below UNLOCK_PH_THR.
-    note($sformatf("FFW_DMAX to 0x%08x (%.4f ppm per epoch), ALIGN_MAX to 0x%08x", RC_LIMIT_DMAX,
-                   real'(RC_LIMIT_DMAX) * 2.0 ** (-48) * 1.0e6, RC_LIMIT_ALIGN_MAX));
+    // Commit the tight limit alone
+    note($sformatf("FFW_DMAX to 0x%08x (%.4f ppm per epoch)", RC_LIMIT_DMAX,
+                   real'(RC_LIMIT_DMAX) * 2.0 ** (-48) * 1.0e6));
     l = rc_lim;
     l.ffw_dmax = RC_LIMIT_DMAX;
-    l.align_max = RC_LIMIT_ALIGN_MAX;
     rc_set_limits(l);
     rc_model_next.ffw_dmax = 32'(RC_LIMIT_DMAX);
-    rc_model_next.align_max = 32'(RC_LIMIT_ALIGN_MAX);
     rq_wr(A_FFW_DMAX, 32'(RC_LIMIT_DMAX));
-    rq_wr(A_ALIGN_MAX, 32'(RC_LIMIT_ALIGN_MAX));
     rc_commit(0, rc_active, applied);
     n_quiet = rc_model_hits.size();
     rc_epochs(10);
@@ -1834,14 +1808,11 @@
     rc_active = rc_base_gains();
     rc_lim.slew_max = 64'h0010_0000;
     rc_lim.trim_max = 64'h002A_0000;
-    rc_lim.align_max = 64'(align_max_reg(DDMTD_LOG2N));
+    rc_lim.align_max = 64'h0080_0000;
     rc_lim.ffw_dmax = 64'h8000_0000;
     rc_lim_prev = rc_lim;
     rc_model_cfg = '{default: 0};
     rc_model_cfg.servo_en = 1;
-    rc_model_cfg.align_en = 1;
-    rc_model_cfg.align_gain = 23'(gain_reg(1, 3));
-    rc_model_cfg.align_max = 32'(rc_lim.align_max);
     rc_model_cfg.ffw_max = 32'h0D1B_7176;
     rc_model_cfg.ffw_dmax = 32'(rc_lim.ffw_dmax);
     rc_model_next = rc_model_cfg;

@@ -282,42 +282,6 @@ module tb_top #(
   int tx_word_errors = 0;
   longint cycles;
 
-  // Residue of the TOD bus against the clock grid, sampled every 1024 cycles
-  // from the time loop start, with the largest excursion past zero
-  real res_start_ps = 0.0;
-  real res_last_ps = 0.0;
-  real res_over_ps = 0.0;
-  real res_noted_ps = 0.0;
-  longint res_over_fs = 0;
-  bit res_started = 0;
-  bit [9:0] res_div = '0;
-
-  always @(posedge clk) begin
-    longint s;
-    real r;
-    res_div <= res_div + 1'b1;
-    if (res_div == '0 && time_on_fs > 0) begin
-      s = (longint'(m_tod_ns) << 32) + longint'(m_tod_frac);
-      s = ((s & 64'h3F_FFFF_FFFF) * 64'd25) & 64'h3F_FFFF_FFFF;
-      r = real'(signed'(32'(s >> 6))) * 2560.0 / 4294967296.0;
-      if (!res_started) begin
-        res_started  = 1;
-        res_start_ps = r;
-      end else if ((res_start_ps >= 0.0 ? -r : r) > res_over_ps) begin
-        // Note each new largest excursion 2 ps beyond the last one noted, so that a run
-        // stopped early still shows it
-        res_over_ps = res_start_ps >= 0.0 ? -r : r;
-        res_over_fs = $time;
-        if (res_over_ps >= res_noted_ps + 2.0) begin
-          res_noted_ps = res_over_ps;
-          note($sformatf("residue %.1f ps past zero, from %.1f ps at the start", res_over_ps,
-                         res_start_ps));
-        end
-      end
-      res_last_ps = r;
-    end
-  end
-
   function automatic real now_us();
     return real'($time) * 1.0e-9;
   endfunction
@@ -334,14 +298,6 @@ module tb_top #(
       n_fail++;
       note({"FAIL ", what});
     end
-  endfunction
-
-  // ALIGN_MAX as the user guide allows it: an eighth of UNLOCK_PH_THR, and a
-  // reversal of the feed-forward, 2 x ALIGN_MAX x 2^(16-N), within FFW_DMAX
-  function automatic bit [31:0] align_max_reg(int n);
-    longint by_unlock = 64'h0800_0000 / 8;
-    longint by_dmax = 64'h8000_0000 >> (17 - n);
-    return 32'(by_unlock < by_dmax ? by_unlock : by_dmax);
   endfunction
 
   // Gain register from mantissa and signed shift
@@ -703,7 +659,7 @@ module tb_top #(
     wr(A_FFW_MAX, 32'h0D1B_7176);
     wr(A_FFW_DMAX, 32'h8000_0000);
     wr(A_SLEW_MAX, 32'h0010_0000);
-    wr(A_ALIGN_MAX, align_max_reg(n));
+    wr(A_ALIGN_MAX, 32'h0080_0000);
     wr(A_TRIM_MAX, 32'h002A_0000);
     wr(A_LOCK_PH_THR, 32'h0100_0000);
     wr(A_UNLOCK_PH_THR, 32'h0800_0000);
@@ -1234,20 +1190,6 @@ module tb_top #(
           ) : "aligned before the end of the run");
     check(lock_losses == 0 && align_losses == 0, $sformatf(
           "no loss of lock (%0d) or alignment (%0d) after acquisition", lock_losses, align_losses));
-
-    // Report the alignment time and the overshoot of the residue
-    if (res_started && aligned_fs > 0)
-      note($sformatf(
-           "alignment: residue %.1f ps at the start, aligned %.1f us later, %s %.1f ps at %.1f us, %s %.1f ps",
-           res_start_ps,
-           real'(aligned_fs - time_on_fs) * 1.0e-9,
-           "largest excursion past zero",
-           res_over_ps,
-           real'(res_over_fs) * 1.0e-9,
-           "residue at the end",
-           res_last_ps
-           ));
-    else note("alignment: not measured, the run did not align");
     if (edge_fs0 > 0) begin
       freq_err = (real'(u_osc.clk_rise_fs - edge_fs0) /
                   (real'(u_osc.clk_rise_count - edge_n0) * real'(T_FS)) - 1.0) * -1.0e9;

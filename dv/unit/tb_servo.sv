@@ -200,10 +200,9 @@ module tb_servo;
 
   // Records for the float comparison
   typedef struct {
-    logic [31:0]        ph;
-    bit                 pll;
-    logic [39:0]        ffw;
-    logic signed [31:0] move;
+    logic [31:0] ph;
+    bit          pll;
+    logic [39:0] ffw;
   } epoch_rec_t;
   epoch_rec_t epoch_log[$];
 
@@ -314,13 +313,10 @@ module tb_servo;
     end else begin
       // Run the update with the bank and the handover of the cycle after the epoch
       if (step_next) begin
-        servo_out_t out;
         captured.ref_new  = int'(cfg_ref_port);
         captured.handover = commit_handover;
-        out = model.step(captured, model_cfg());
-        pending.push_back('{cyc - 1 + SERVO_LATENCY, out});
-        epoch_log.push_back('{captured.port[model.port_used].ph, model.did_pll, model.ffw,
-                              out.align_valid ? out.align_move : 32'sd0});
+        pending.push_back('{cyc - 1 + SERVO_LATENCY, model.step(captured, model_cfg())});
+        epoch_log.push_back('{captured.port[model.port_used].ph, model.did_pll, model.ffw});
         hold_entries += model.did_hold_enter;
         switchovers += model.did_switchover;
         restarts += model.did_restart;
@@ -567,22 +563,15 @@ module tb_servo;
     end_test($sformatf("acquisition %0.1f ppm", ppm));
   endtask
 
-  // Phase step or ramp compared with the floating-point loop, optionally with the alignment running
-  task automatic t_float(bit ramp, bit align = 0);
-    int first, k, moves;
+  // Phase step or ramp compared with the floating-point loop
+  task automatic t_float(bit ramp);
+    int first, k;
     real bound, worst;
     bit clamped;
-    string name;
-    name = {ramp ? "ramp" : "step", align ? " with alignment" : ""};
-    $display("tb_servo: test phase %s against the floating-point loop", name);
+    $display("tb_servo: test phase %s against the floating-point loop", ramp ? "ramp" : "step");
     to_commit();
     cfg_freq_kp = mk_gain(33, 1);
     cfg_freq_ki = mk_gain(3, 2);
-    if (align) begin
-      plant_res = 32'sh0100_0000;
-      res_plant_on = 1;
-      cfg_align_en = 1;
-    end
     run_epochs(1);
     flt.set_gains(cfg_fll_gain, cfg_freq_kp, cfg_freq_ki, cfg_time_kp, cfg_time_ki);
     flt.sp  = real'(model.sp);
@@ -594,7 +583,6 @@ module tb_servo;
     clamped = 0;
     worst = 0.0;
     k = 0;
-    moves = 0;
     repeat (100) begin
       run_epochs(1);
       clamped |= model.hit_ffw_max | model.hit_ffw_dmax;
@@ -603,8 +591,7 @@ module tb_servo;
       real d;
       if (!epoch_log[i].pll) continue;
       k++;
-      if (epoch_log[i].move != 0) moves++;
-      void'(flt.pll_step(real'(epoch_log[i].ph), real'(epoch_log[i].move)));
+      void'(flt.pll_step(real'(epoch_log[i].ph)));
       d = real'($signed(epoch_log[i].ffw)) - flt.ffw;
       if (k <= 2)
         $display(
@@ -624,7 +611,7 @@ module tb_servo;
       if (d > bound) begin
         check(0, $sformatf(
               "float %s epoch %0d: FFW %0d float %0.3f bound %0.1f",
-              name,
+              ramp ? "ramp" : "step",
               k,
               $signed(
                   epoch_log[i].ffw
@@ -635,26 +622,12 @@ module tb_servo;
         break;
       end
     end
-    $display("tb_servo: float %s over %0d epochs, %0d alignment moves, worst difference %0.3f LSB",
-             name, k, moves, worst);
-    check(k >= 95 && !clamped, $sformatf("float %s ran %0d unclamped updates", name, k));
-    check(!align || moves >= 8, $sformatf("float %s had %0d alignment moves", name, moves));
-    check(sts_locked == 1, $sformatf("locked again after the %s", name));
-    end_test({"phase ", name});
-  endtask
-
-  // Lock afresh, then run the phase step with the alignment ramping the setpoint
-  task automatic t_float_align();
-    base_config();
-    port_defaults();
-    do_reset();
-    start_plant(20.0);
-    cfg_servo_en = 1;
-    run_epochs(80);
-    check(sts_servo_state == ST_PLL && sts_locked == 1, "locked before the aligned float test");
-    t_float(0, 1);
-    check(sts_aligned == 1, $sformatf("aligned after the float test (residue %0d)",
-                                      $signed(sts_residue)));
+    $display("tb_servo: float %s over %0d epochs, worst difference %0.3f LSB",
+             ramp ? "ramp" : "step", k, worst);
+    check(k >= 95 && !clamped, $sformatf(
+          "float %s ran %0d unclamped updates", ramp ? "ramp" : "step", k));
+    check(sts_locked == 1, $sformatf("locked again after the %s", ramp ? "ramp" : "step"));
+    end_test(ramp ? "phase ramp" : "phase step");
   endtask
 
   // Lock hysteresis with phase disturbances
@@ -1758,7 +1731,6 @@ module tb_servo;
     t_ref_change(0);
     t_ref_change(1);
     t_ref_change(1, 1);
-    t_float_align();
     hold_entries = 0;
     hold_exits   = 0;
     switchovers  = 0;
@@ -1781,7 +1753,7 @@ module tb_servo;
   initial begin
     model = new(N);
     ffw_port = new();
-    flt = new(N);
+    flt = new();
     base_config();
     port_defaults();
     plant_d48   = 0;

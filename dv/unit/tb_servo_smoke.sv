@@ -255,7 +255,7 @@ module tb_servo_smoke;
   int hold_updates;
 
   task automatic model_update();
-    wide_t e, pf, kf, itry, raw, lim, afw, nffw, a, f, o, kt, ttry, at;
+    wide_t e, pf, kf, itry, raw, lim, afw, nffw, a, o, kt, ttry, at;
     bit en, pll, lost, move;
     en = cfg_servo_en;
     x_slew_v = 0;
@@ -267,7 +267,6 @@ module tb_servo_smoke;
     if (win_ofs_new) m_olast = sx(win_ofs, 64);
     e = sx({32'd0, m_sp - s_ph}, 32);
     move = 0;
-    f = 0;
 
     // Reference judgement, with EXCH_TIMEOUT at zero
     if (m_state != 2 || win_ph_sample) m_ph_gap = 0;
@@ -317,16 +316,10 @@ module tb_servo_smoke;
     end else if (m_state == 2 && s_ph_ok) begin
       pll = 1;
       pll_updates++;
-
-      // Alignment feed-forward, a x 2^(16-N)
-      if (cfg_align_en) begin
-        a = clampw(gain(cfg_align_gain, sx({32'd0, s_res}, 32)), wide_t'(cfg_align_max));
-        f = a * (128'sd1 <<< (16 - LOG2N));
-      end
       pf   = gain(cfg_freq_kp, e);
       kf   = gain(cfg_freq_ki, e);
       itry = sat64(m_if + kf);
-      raw  = sat64(sat64(pf + f) + itry);
+      raw  = sat64(pf + itry);
       afw  = wide_t'(cfg_ffw_max > 32'h7FFF_FFFF ? 32'h7FFF_FFFF : cfg_ffw_max) <<< 8;
       lim  = clampw(raw, afw);
       nffw = m_ffw + clampw(lim - m_ffw, wide_t'(cfg_ffw_dmax));
@@ -334,6 +327,7 @@ module tb_servo_smoke;
       m_ffw = nffw;
       m_phase_err = 32'(e);
       if (cfg_align_en) begin
+        a = clampw(gain(cfg_align_gain, sx({32'd0, s_res}, 32)), wide_t'(cfg_align_max));
         m_sp = m_sp + 32'(a);
         x_align_v = 1;
         x_align = 32'(a);
@@ -391,13 +385,11 @@ module tb_servo_smoke;
       end else begin
         m_align_cnt = 0;
       end
-      afw = wide_t'(cfg_ffw_max > 32'h7FFF_FFFF ? 32'h7FFF_FFFF : cfg_ffw_max) <<< 8;
-      lim = clampw(m_ffw - f, afw);
       if (m_locked) begin
-        m_ffw_avg  = m_ffw_avg + ((lim - m_ffw_avg + 8) >>> 4);
+        m_ffw_avg  = m_ffw_avg + ((m_ffw - m_ffw_avg + 8) >>> 4);
         m_trim_avg = m_trim_avg + ((m_trim - m_trim_avg + 8) >>> 4);
       end else begin
-        m_ffw_avg  = lim;
+        m_ffw_avg  = m_ffw;
         m_trim_avg = m_trim;
       end
     end else begin

@@ -1,1 +1,0 @@
--f dv/model/model.f
