@@ -590,10 +590,7 @@ loaded machine, ``mto_tod`` 90 minutes with about 10 GB at the peak of
 detailed route, and ``mto_regs`` 85 minutes. ``mto_servo`` took 43 minutes
 on three cores of a loaded machine with about 8 GB at the peak of detailed
 route, and its worst setup paths are the FFW and trim clamps (see Compares
-and carries in front of wide adds). The servo's alignment feed-forward (one
-more saturating adder ahead of the proportional term, and the holdover
-average base with its clamp) came after that run and has not been laid out.
-``mto_txts`` took 52 minutes with about 8.5 GB at the peak. Its first
+and carries in front of wide adds). ``mto_txts`` took 52 minutes with about 8.5 GB at the peak. Its first
 sign-off missed setup by 346.3 ps on the path from ``fifo_pop`` through the
 record FIFO's read count to ``cnt_inc``, which crosses the unit without a
 flop, because the pop was then timed with the even split. Timed again with

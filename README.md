@@ -147,7 +147,7 @@ with 68 of 68 records per port and direction.
 | Clock-domain crossings, three shipped builds | none outside a synchronizer or a named bounded crossing | 0 unlisted, and the same 67 crossing ends in each build once the port index is left out; a planted raw-pointer compare is caught | `make cdc-all` (CI runs `make cdc` on the default build) |
 | Line and branch coverage of the RTL | 90 % | First whole `make coverage` not yet ended: over the 20 data files written so far (`tb_ddmtd` `+short` and `tb_tod` from commits f2f582f and 95a1211, 18 of the 35 CI tests from commit 7ce29ac, same RTL), 95.1 % of the lines (487 of 512) and 96.1 % of the branches (909 of 946) with 18 listed exclusions, 92 of 174 covergroup bins. The `ddmtd` and `tod` groups reach every line and branch and `ddmtd` every bin; the other groups still lack their unit testbenches | `make coverage`, `make build/cov/unit-<name>.dat`, `make build/cov/top-<test>.dat` |
 | Flop bits, default build | | 83,676 on commit 3baead0 (86,188 after the parse result trim and 86,716 before it) | `make synth-flops` |
-| Unit layout at one port, N = 14, depth 8 | setup and hold >= 0 at both corners, 0 DRC | `mto_ddmtd` signed off (worst setup +32.8 ps, worst hold +12.1 ps, Gray copy bounds +20.3 ps minimum and +32.8 ps maximum, 0 hold buffers, 0 DRC) on commit 6712ff5; `mto_tod` (setup +27.9 ps, hold +11.6 ps) and `mto_regs` (setup +61.3 ps, hold +9.6 ps, 291 hold buffers) signed off with 0 DRC on commit c36ae99, timed with the constraints of 3314064; `mto_servo` signed off on commit 7ce29ac (setup +59.7 ps, hold +12.8 ps, 0 hold buffers, 0 DRC), before its alignment feed-forward; `mto_txts` laid out on commit 7ce29ac and signed off with the constraints of d4e6d80 (setup +293.7 ps, hold +15.6 ps, 7 hold buffers, 0 DRC); `mto_rxts` and `mto_exch` have not completed a run | `make layout UNIT=<unit>`, `make layout-report` |
+| Unit layout at one port, N = 14, depth 8 | setup and hold >= 0 at both corners, 0 DRC | `mto_ddmtd` signed off (worst setup +32.8 ps, worst hold +12.1 ps, Gray copy bounds +20.3 ps minimum and +32.8 ps maximum, 0 hold buffers, 0 DRC) on commit 6712ff5; `mto_tod` (setup +27.9 ps, hold +11.6 ps) and `mto_regs` (setup +61.3 ps, hold +9.6 ps, 291 hold buffers) signed off with 0 DRC on commit c36ae99, timed with the constraints of 3314064; `mto_servo` signed off on commit 7ce29ac (setup +59.7 ps, hold +12.8 ps, 0 hold buffers, 0 DRC); `mto_txts` laid out on commit 7ce29ac and signed off with the constraints of d4e6d80 (setup +293.7 ps, hold +15.6 ps, 7 hold buffers, 0 DRC); `mto_rxts` and `mto_exch` have not completed a run | `make layout UNIT=<unit>`, `make layout-report` |
 | CI wall time, 8 cores | 45 min | 41 min on six cores (`taskset -c 2-7`), commit 6bb0298, empty HOME, beside the end of the two-core run; all 46 test targets, 47 mutant rows, 6 proofs, the crossing check and 2,553 pcap frames passing | `.ci/run` |
 | CI wall time, 2 cores | 80 min | 96 min on commit ed85f52 (`taskset -c 0,1`, empty HOME), with a layout, other builds and for its last 30 min a six-core CI run on the other cores: lint and structure 0.8, proofs with the crossing check beside them 9.3, tests 50.1, mutants 35.0 (47 rows), capture check 0.2 | `taskset -c 0,1 .ci/run` |
 
@@ -164,13 +164,13 @@ Tests listed in `dv/tests/known_fail.txt` are expected to fail, and
 | Item | Reason |
 |---|---|
 | `top-acq_p150_2step` fails (long list) | The FLL hands over at \|d\| < 2^-N/8, 122 ppm at N = 10, and the phase loop cannot pull in the rest. Offsets within the 20 ppm requirement lock. It was run again on this release and still fails. |
-| Alignment time and overshoot at N = 16 | Alignment moves the setpoint by at most `ALIGN_MAX` per epoch, and the unlock rule of the user guide keeps that at 5 ps with the testbench's gains, so a residue near half a cycle takes 256 epochs, 43 ms at N = 16. From +20 ppm both runs aligned about 64.8 ms after the enable. During the ramp the time loop's integrator takes up the ramp rate, and when the ramp ends it carries the phase past the target. The status lines of the -20 ppm runs at N = 16 show the residue passing zero by up to 56 ps, and in the measurement window that follows alignment the timestamps and periodic output are off the master by 15 to 21 ps on average, within the targets. Feeding the alignment rate forward into the FFW would remove both and allow a faster `ALIGN_MAX`. |
+| Alignment time and overshoot at N = 16 | Alignment moves the setpoint by at most `ALIGN_MAX` per epoch, and the unlock rule of the user guide keeps that at 5 ps with the testbench's gains, so a residue near half a cycle takes 256 epochs, 43 ms at N = 16. From +20 ppm both runs aligned about 64.8 ms after the enable. During the ramp the time loop's integrator takes up the ramp rate, and when the ramp ends it carries the phase past the target. The status lines of the -20 ppm runs at N = 16 show the residue passing zero by up to 56 ps (57.7 ps in a rerun of `top-lock_m20_2step_p1_n16_d8` on commit 7ce29ac, aligned 15.8 ms after the enable), and in the measurement window that follows alignment the timestamps and periodic output are off the master by 15 to 21 ps on average, within the targets. A feed-forward of each alignment move a into the FFW of the same update (a x 2^(16-N)), with the holdover average kept free of it and `ALIGN_MAX` raised to 10 ps under a rule of at most an eighth of `UNLOCK_PH_THR`, passed every CI test but is not in this release. At N = 10 it shortened alignment in `top-lock_p20_2step` from 288.6 us to 192.0 us, but each 10 ps move then steps the core clock by about 3.8 ppm for one epoch, the DDMTD tracker lags those steps and their reversal at the end of the ramp, and the TOD was 20.3 ps off the plant 9 us after the aligned status. The RX timestamps peaked at 24.1 ps (3.5 ps rms) against 8.3 ps (2.2 ps rms) without it. Its N = 16 runs were not run to their end, so its gain where the overshoot matters is not measured. |
 | Ports in the no-beat band | A port whose frequency is within about 2^-N/4 of the helper clock (d near -2^-N) has no beat, so its records are flagged coarse. |
 | Reconfiguration tests at the top level | Except for `top-reconfig_ffw_limit`, the `top-reconfig_*` tests keep `FFW_DMAX` at 7.6 ppm per epoch, far above the largest change they see (0.57 ppm), so their per-epoch FFW limit check can hardly fail. The exact match of every phase-locked FFW with the reference model is the binding check. `top-reconfig_ffw_limit` commits 0.179 ppm per epoch, and the FFW is held at that limit in 22 locked epochs, each equal to the reference model. `top-reconfig_tx_lat` changes the plant's TX PHY before the commit, and lock is lost while the time loop takes that up, so lock is watched only from the commit on. |
 | Switchover range | An offset difference beyond about 2.1 s between the two references saturates the pending step of a switchover. Firmware steps the TOD for such differences. |
 | Not run | `top-linerate_p8_n16_d64` (from +20 ppm at P = 8, N = 16) was stopped at 11 ms of its 90 ms, because an 8-port N = 16 run simulates about 6 us per second (`top-lock_p20_2step_p8_n16_d64` took 3 h 9 min), and `top-linerate_m20_p8_n16_d64` covers the same corner from -20 ppm. |
 | Size | The last synthesis gave 453,760 cells for the default build, far above the 40,000-cell guidance for one layout run. In that build `mto_ddmtd` (48,607 cells) and `mto_regs` (40,499) are above it on their own, and each `mto_rxts` has 36,669 to 38,079 cells. At one port the flow's synthesis gave 29,142 cells for `mto_exch` (47,166 before its channels shared one difference pipeline, see `doc/implementation.rst`), 22,303 for `mto_servo` and 13,846 for `mto_ddmtd`. |
-| Layout | `mto_ddmtd`, `mto_tod`, `mto_regs`, `mto_servo` and `mto_txts` are signed off. `mto_rxts` and `mto_exch` have not completed a run. The servo's alignment feed-forward came after its layout run and has not been laid out, and `mto_regs` was not timed again after its FIFO pop outputs joined the flop port class. The top-level glue, the wires between units and the top-level clock tree are covered only by the port budgets, and the bounds of the Gray copies and samplers do not include the top-level clock tree. |
+| Layout | `mto_ddmtd`, `mto_tod`, `mto_regs`, `mto_servo` and `mto_txts` are signed off. `mto_rxts` and `mto_exch` have not completed a run. `mto_regs` was not timed again after its FIFO pop outputs joined the flop port class. The top-level glue, the wires between units and the top-level clock tree are covered only by the port budgets, and the bounds of the Gray copies and samplers do not include the top-level clock tree. |
 | `make synth` with the unit hierarchy | The target keeps the units as hierarchy, prints a table per unit and times the netlist through the unit boundaries. On commit 3baead0 it took 24 min of wall time on a loaded machine, with a peak resident memory of 1.5 GB in Yosys and 1.9 GB in OpenSTA. Its only failing check is still the fast-corner minimum bound of the Gray copies (-29.3 ps), which is left to hold repair. |
 | One-step editor proof | `txts_edit` proves which octets the editor can change, with the allowed octets derived from the parser's outputs, but not the values written into them, which only `make unit-txts` and `make pcap-check` check. It assumes the parser's output contract, which the bound checker asserts in simulation but no proof covers. |
 | CI time on two cores | The two-core run of commit ed85f52 took 96 min against the target of about 80 min, with the other six cores busy, so it has about 24 min of margin to the 120-minute landing limit. Its largest parts were the tests (97.8 min of CPU time, of which the three top-level builds take about 38) and the mutants (69 min of CPU time, the register rows the most). Since then `tb_regs` is built without Verilator's logic deduplication, which cut its build from 145 s to 78 s of CPU time and rows M05 and M21 from 120 s to 31 s and 33 s each, and the proof tasks run in parallel. With two jobs `make formal-ci` took 431 s of CPU time and 512 s wall, against 385 s and 643 s one task at a time, both on a loaded machine. The whole two-core run has not been timed again. The top-level builds spend nearly all their time in the C++ compiler, and none of them can serve the tests of another, because `merge_preset_n14` is the only N = 14 case and the `P4_N10_D16` tests need four ports. |
