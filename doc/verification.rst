@@ -1647,76 +1647,50 @@ branch taken                   1 only at N = 16 with ``SLEW_MAX`` = 1, and the
 Results
 ~~~~~~~
 
-The first whole ``make coverage`` was started with two jobs
-(``nice -n 5 taskset -c 0-4 make -j2 coverage``) on a shared core. The
-instrumented top-level builds come from commit ``7ce29ac``. The ``tb_ddmtd``
-and ``tb_tod`` data come from the testbenches of commits ``f2f582f`` and
-``95a1211``, made again with ``make build/cov/unit-ddmtd.dat`` and
-``make build/cov/unit-tod.dat`` after the cases below were added. None of
-the three commits changes the RTL. When this section was written the run had
-not ended, so the table is the output of ``scripts/cov_summary.py`` over the
-20 data files that had been written by then.
+The first whole ``make coverage`` ran with two and then three jobs
+(``nice -n 5 taskset -c 0-4 make -j3 coverage``) on shared cores and merged
+46 data files: the 35 CI tests and the 11 unit testbenches, with
+``tb_ddmtd`` as its ``+short`` subset and ``tb_exchm`` as its CI subset.
+Every run passed with 0 failed checks. The RTL is that of commit ``7ce29ac``
+throughout. The instrumented top-level builds come from that commit, and the
+unit testbenches from commit ``2acf8b0``, which adds the cases below. The run
+was stopped once and resumed, and the ``tb_ddmtd`` data was made with
+``make build/cov/unit-ddmtd.dat`` between the two parts.
 
-=============================  ==========================================
-Run                            Result
-=============================  ==========================================
-``unit-ddmtd`` (``+short``)    ``tb_ddmtd: 72 passed, 0 failed``
-``unit-tod``                   ``tb_tod: 719973 passed, 0 failed``
-``top-align_step``             ``align_step: 15 passed, 0 failed``
-``top-dreq_rate_2step``        ``dreq_rate_2step: 30 passed, 0 failed``
-``top-lock_p20_2step``         ``lock_p20_2step: 28 passed, 0 failed``
-``top-lock_slow_sync``         ``lock_slow_sync: 11 passed, 0 failed``
-``top-loss_exch_timeout``      ``loss_exch_timeout: 24 passed, 0 failed``
-``top-loss_link``              ``loss_link: 24 passed, 0 failed``
-``top-loss_phase``             ``loss_phase: 24 passed, 0 failed``
-``top-loss_rx_clock``          ``loss_rx_clock: 25 passed, 0 failed``
-``top-loss_rx_range``          ``loss_rx_range: 25 passed, 0 failed``
-``top-reconfig_asym``          ``reconfig_asym: 27 passed, 0 failed``
-``top-reconfig_commit_loss``   ``reconfig_commit_loss: 35 passed, 0 failed``
-``top-reconfig_ffw_limit``     ``reconfig_ffw_limit: 32 passed, 0 failed``
-``top-reconfig_gain``          ``reconfig_gain: 23 passed, 0 failed``
-``top-reconfig_refused``       ``reconfig_refused: 37 passed, 0 failed``
-``top-reconfig_rollover``      ``reconfig_rollover: 30 passed, 0 failed``
-``top-reconfig_rx_lat``        ``reconfig_rx_lat: 27 passed, 0 failed``
-``top-reconfig_switchover``    ``reconfig_switchover: 37 passed, 0 failed``
-``top-reconfig_tx_lat``        ``reconfig_tx_lat: 28 passed, 0 failed``
-=============================  ==========================================
-
-======  ===============  ================  =======================  ==============
-Group   Line             Branch            Toggle                   Bins
-======  ===============  ================  =======================  ==============
-common  83/85 (97.6%)    137/142 (96.5%)   622/622 (100.0%)
-ddmtd   74/74 (100.0%)   188/188 (100.0%)  15,821/16,560 (95.5%)    16/16 (100.0%)
-exch    63/69 (91.3%)    149/152 (98.0%)                            5/6 (83.3%)
-fifo                                                                2/6 (33.3%)
-parser                                                              34/79 (43.0%)
-regs    62/72 (86.1%)    143/162 (88.3%)                            21/46 (45.7%)
-rxts    27/27 (100.0%)   44/44 (100.0%)
-servo   108/113 (95.6%)  104/108 (96.3%)                            10/16 (62.5%)
-stamp                                                               4/5 (80.0%)
+======  ===============  ================  =========================  ==============
+Group   Line             Branch            Toggle                     Bins
+======  ===============  ================  =========================  ==============
+common  86/86 (100.0%)   144/144 (100.0%)  11,408/13,468 (84.7%)
+ddmtd   74/74 (100.0%)   188/188 (100.0%)  15,821/16,560 (95.5%)      16/16 (100.0%)
+exch    69/69 (100.0%)   152/152 (100.0%)  30,078/30,864 (97.5%)      6/6 (100.0%)
+fifo                                                                  6/6 (100.0%)
+parser                                                                79/79 (100.0%)
+regs    72/72 (100.0%)   162/162 (100.0%)  26,775/27,916 (95.9%)      46/46 (100.0%)
+rxts    27/27 (100.0%)   44/44 (100.0%)    4,623/4,730 (97.7%)
+servo   113/113 (100.0%) 108/108 (100.0%)  16,533/16,836 (98.2%)      16/16 (100.0%)
+stamp                                                                 5/5 (100.0%)
 tod     47/47 (100.0%)   76/76 (100.0%)    14,141/15,448 (91.5%)
-txts    23/25 (92.0%)    68/74 (91.9%)
-all     487/512 (95.1%)  909/946 (96.1%)   30,584/32,630 (93.7%)    92/174 (52.9%)
-======  ===============  ================  =======================  ==============
+txts    25/25 (100.0%)   74/74 (100.0%)    7,423/7,758 (95.7%)
+all     513/513 (100.0%) 948/948 (100.0%)  126,802/133,580 (94.9%)    174/174 (100.0%)
+======  ===============  ================  =========================  ==============
 
-The summary left out 148 line and branch points at the 18 excluded lines.
-Toggle points come from the unit testbenches only, so the toggle column holds
-``mto_ddmtd``, ``mto_tod`` and the common blocks they use. The ``ddmtd``
-group has every line, branch and bin, including the clamped first-quarter
-bin of ``cg_ddmtd_fall``, and the ``tod`` group every line and branch.
+The summary left out 329 line and branch points at the 18 excluded lines,
+and 21 cover statement points that are not covergroup bins. Toggle points
+come from the unit testbenches only. Toggle coverage has no goal, and the
+bits that do not toggle have not been judged one by one. Most of them are
+upper bits of wide counters, seconds fields and saturated sums that a run of
+milliseconds cannot reach.
 
 What was not measured
 ~~~~~~~~~~~~~~~~~~~~~
 
-The figures of ``exch``, ``fifo``, ``parser``, ``regs``, ``servo``,
-``stamp``, ``txts`` and ``common`` are low because their unit testbenches
-had not run yet. The run had still to make 17 of the 35 CI tests (the
-``P4_N10_D16`` tests other than ``top-reconfig_switchover``, the
-``P4_N14_D16`` test ``top-merge_preset_n14`` and the ``P1_N10_D16`` tests
-from ``top-lock_m20_1step`` to ``top-exch_timeout_2step``) and the unit
-testbenches other than ``tb_ddmtd`` and ``tb_tod``. The holes those groups
-show in the table above have not been judged. The full ``tb_ddmtd`` run of
-``make long`` has no coverage data.
+The full ``tb_ddmtd`` and ``tb_exchm`` runs and the other runs of
+``make long`` have no coverage data. The RTL changes after commit
+``7ce29ac`` (the reference status of a disabling switchover in
+``mto_servo_ref``, the named widths of ``mto_rxts``) were not measured. The
+first adds one condition to the switchover select, which the directed case
+of ``tb_servo`` reaches with both values, and the second was proved
+equivalent.
 
 ``mto_top.v`` holds only instances and has no line or branch point, so it has
 no row.
@@ -1724,13 +1698,12 @@ no row.
 Open holes
 ~~~~~~~~~~
 
-Every hole of the earlier measurement on commit ``1bd3b7d`` in ``mto_ddmtd*``,
-``mto_servo*`` and ``mto_tod*`` is now either reached by a case below or
-listed among the exclusions. ``mto_tod_slew.v`` line 264 (the pending step
-export saturated low) was a hole of that measurement too, because the
+None. Every line and branch of the hand-written RTL is reached by a test or
+listed among the exclusions above with its reason, and every covergroup bin
+is hit. ``mto_tod_slew.v`` line 264 (the pending step export saturated low)
+was a hole of the earlier measurement on commit ``1bd3b7d``, because the
 earlier ``tb_tod`` steps of -2^63 and -2^62 started from a large positive
-pending step and never saturated. No hole of the ``ddmtd`` and ``tod``
-groups is left.
+pending step and never saturated.
 
 Cases added for holes
 ~~~~~~~~~~~~~~~~~~~~~

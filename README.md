@@ -145,7 +145,7 @@ with 68 of 68 records per port and direction.
 | Proofs by induction: record FIFO conservation and order, TX record conservation, RX record conservation from the result crossing, RX items and results from each taken SOF to the crossings, word synchronizer, active bank snapshot and APB completion, TOD advance, TOD delay line and slew share bound | pass, each planted fault caught | all pass; every planted fault caught, those of the register block only by the induction step | `make formal-ci` |
 | Proofs by induction: async FIFO, one-step editor pass-through and edited octets, M43 output equivalence | pass | all pass | `make formal` |
 | Clock-domain crossings, three shipped builds | none outside a synchronizer or a named bounded crossing | 0 unlisted, and the same 67 crossing ends in each build once the port index is left out; a planted raw-pointer compare is caught | `make cdc-all` (CI runs `make cdc` on the default build) |
-| Line and branch coverage of the RTL | 90 % | First whole `make coverage` not yet ended: over the 20 data files written so far (`tb_ddmtd` `+short` and `tb_tod` from commits f2f582f and 95a1211, 18 of the 35 CI tests from commit 7ce29ac, same RTL), 95.1 % of the lines (487 of 512) and 96.1 % of the branches (909 of 946) with 18 listed exclusions, 92 of 174 covergroup bins. The `ddmtd` and `tod` groups reach every line and branch and `ddmtd` every bin; the other groups still lack their unit testbenches | `make coverage`, `make build/cov/unit-<name>.dat`, `make build/cov/top-<test>.dat` |
+| Line and branch coverage of the RTL | 90 % | 100 % of the lines (513 of 513) and of the branches (948 of 948) with 18 listed exclusions, 174 of 174 covergroup bins, 94.9 % of the toggle points of the unit testbenches, from the first whole run over the 35 CI tests and the 11 unit testbenches (`tb_ddmtd` and `tb_exchm` as their CI subsets), RTL of commit 7ce29ac, testbenches of commit 2acf8b0 | `make coverage` |
 | Flop bits, default build | | 83,676 on commit 3baead0 (86,188 after the parse result trim and 86,716 before it) | `make synth-flops` |
 | Unit layout at one port, N = 14, depth 8 | setup and hold >= 0 at both corners, 0 DRC | `mto_ddmtd` signed off (worst setup +32.8 ps, worst hold +12.1 ps, Gray copy bounds +20.3 ps minimum and +32.8 ps maximum, 0 hold buffers, 0 DRC) on commit 6712ff5; `mto_tod` (setup +27.9 ps, hold +11.6 ps) and `mto_regs` (setup +61.3 ps, hold +9.6 ps, 291 hold buffers) signed off with 0 DRC on commit c36ae99, timed with the constraints of 3314064; `mto_servo` signed off on commit 7ce29ac (setup +59.7 ps, hold +12.8 ps, 0 hold buffers, 0 DRC); `mto_txts` laid out on commit 7ce29ac and signed off with the constraints of d4e6d80 (setup +293.7 ps, hold +15.6 ps, 7 hold buffers, 0 DRC); `mto_rxts` and `mto_exch` have not completed a run | `make layout UNIT=<unit>`, `make layout-report` |
 | CI wall time, 8 cores | 45 min | 41 min on six cores (`taskset -c 2-7`), commit 6bb0298, empty HOME, beside the end of the two-core run; all 46 test targets, 47 mutant rows, 6 proofs, the crossing check and 2,553 pcap frames passing | `.ci/run` |
@@ -176,4 +176,4 @@ Tests listed in `dv/tests/known_fail.txt` are expected to fail, and
 | CI time on two cores | The two-core run of commit ed85f52 took 96 min against the target of about 80 min, with the other six cores busy, so it has about 24 min of margin to the 120-minute landing limit. Its largest parts were the tests (97.8 min of CPU time, of which the three top-level builds take about 38) and the mutants (69 min of CPU time, the register rows the most). Since then `tb_regs` is built without Verilator's logic deduplication, which cut its build from 145 s to 78 s of CPU time and rows M05 and M21 from 120 s to 31 s and 33 s each, and the proof tasks run in parallel. With two jobs `make formal-ci` took 431 s of CPU time and 512 s wall, against 385 s and 643 s one task at a time, both on a loaded machine. The whole two-core run has not been timed again. The top-level builds spend nearly all their time in the C++ compiler, and none of them can serve the tests of another, because `merge_preset_n14` is the only N = 14 case and the `P4_N10_D16` tests need four ports. |
 | Deglitch window below the glitch zone | The register accepts any `DGL_WIN` from 1 to 4095, but the window must be longer than the glitch zone of the beat edges (`doc/spec.rst`, DDMTD sampling). With `DGL_WIN` = 1 and 5 ps rms RX jitter, a lane at +26 ppm at N = 10 made the bound checker's `a_no_overwrite` fire in `tb_ddmtd`: the deglitcher accepted more than one edge per beat, and a phase word was overwritten before `mto_sync_word` took it. Nothing refuses such a window, so the `tb_ddmtd` case with a window of 1 runs without jitter. |
 | Crossing check | `make cdc` works on word-level cells, so a crossing into one bit of an arithmetic cell is listed for every bit it drives. Data input ports are not tied to a clock, because Yosys does not read the SDC, so only reset inputs count as sources. Whether the bounded delays hold is left to timing. |
-| Coverage | The first whole `make coverage` had not ended when the figures were taken. 17 of the 35 CI tests and nine unit testbenches (all but `tb_ddmtd` and `tb_tod`) had no data yet, so the holes of `exch`, `fifo`, `parser`, `regs`, `servo`, `txts` and the common blocks have not been judged. `tb_ddmtd` is measured as its `+short` subset only. |
+| Coverage | The figures are of the RTL of commit 7ce29ac. The reference status fix in `mto_servo_ref` and the named widths of `mto_rxts` came later and were not measured, and the full `tb_ddmtd` and `tb_exchm` runs of `make long` have no coverage data. Toggle coverage has no goal and its misses were not judged one by one. |
