@@ -1599,7 +1599,7 @@ Exclusions
 ``dv/tests/cov_exclude.txt`` lists the line and branch points that no test
 of this build can reach, one line each with the file, the line number and
 the reason. The line numbers are those of the present RTL. Three of them
-(``mto_servo.v`` and ``mto_servo_ref.v``) were two to three lines higher in
+(``mto_servo.v`` and ``mto_servo_ref.v``) were one or two lines lower in
 the measured commit ``7ce29ac``. The summary leaves them out of the figures and counts them.
 
 =============================  ==================================================
