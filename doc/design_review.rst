@@ -118,9 +118,9 @@ First review
        size.
      - Layout is run unit by unit (``make layout UNIT=<unit>``), and
        ``make layout-report`` tabulates the runs. ``mto_ddmtd``,
-       ``mto_tod``, ``mto_regs``, ``mto_servo`` and ``mto_txts`` are signed
-       off. ``mto_rxts`` and ``mto_exch`` have not completed a run, so this
-       stays open.
+       ``mto_tod``, ``mto_regs``, ``mto_servo``, ``mto_txts`` and
+       ``mto_exch`` are signed off. ``mto_rxts`` has not completed a run, so
+       this stays open.
 
 Second review
 -------------

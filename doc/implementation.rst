@@ -572,10 +572,11 @@ setup by 427.2 ps at the slow corner.
    mto_regs   c36ae99 (STA 3314064)  28141  4053   3817.4    42.6    clk     112-212    61.3      427.2     80.0     9.6      n/a       n/a       291       0    0        0     0    0
    mto_servo  7ce29ac                22250  3529   3279.4    41.3    clk     105-196    59.7      392.6     57.1     12.8     n/a       n/a       0         0    0        0     0    0
    mto_txts   7ce29ac (STA d4e6d80)  24281  4320   3805.1    41.1    clk     108-202    293.7     341.0     37.4     15.6     n/a       n/a       7         0    0        0     0    0
+   mto_exch   7ce29ac                29919  6086   4768.6    42.1    clk     128-242    313.6     749.1     22.8     14.0     n/a       n/a       0         0    0        0     0    0
 
-The five units are signed off. Slacks and insertion delays are in ps.
-``mto_ddmtd``, ``mto_tod`` and ``mto_servo`` needed no hold buffer, and
-``mto_txts`` needed 7. ``mto_regs`` needed
+The six units are signed off. Slacks and insertion delays are in ps.
+``mto_ddmtd``, ``mto_tod``, ``mto_servo`` and ``mto_exch`` needed no hold
+buffer, and ``mto_txts`` needed 7. ``mto_regs`` needed
 291, inserted at clock tree synthesis, and its worst hold paths at the fast
 corner end at ``cfg_*`` outputs, whose receivers are promised one
 clock-to-Q after the reference flop's clock. An earlier
@@ -597,11 +598,14 @@ flop, because the pop was then timed with the even split. Timed again with
 the pops in the flop class (see Port budget) on the routed design, its worst
 setup path is that same path with 293.7 ps. ``mto_regs`` was not timed again
 after that change, and its ``rx_fifo_pop`` and ``tx_fifo_pop`` outputs come
-straight from ``rx_pop_reg`` and ``tx_pop_reg``. ``mto_rxts`` and
-``mto_exch`` have not completed a run. The channels of
-``mto_exch`` now share one difference pipeline, which brings it to 29,142
-cells after the flow's synthesis (see Size for place and route), and it has
-not been laid out since.
+straight from ``rx_pop_reg`` and ``tx_pop_reg``. ``mto_exch`` took 62
+minutes with about 10.2 GB at the peak of detailed route, and needed no
+hold buffer where the run with external delays referred to the ideal clock
+edge had stopped in clock tree synthesis. ``mto_rxts`` has not completed a
+run. The channels of
+``mto_exch`` share one difference pipeline, which brings it to 29,142 cells
+after the flow's synthesis (see Size for place and route) and 29,919 after
+layout.
 
 What the unit runs do not cover
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

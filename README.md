@@ -147,14 +147,14 @@ with 68 of 68 records per port and direction.
 | Clock-domain crossings, three shipped builds | none outside a synchronizer or a named bounded crossing | 0 unlisted, and the same 67 crossing ends in each build once the port index is left out; a planted raw-pointer compare is caught | `make cdc-all` (CI runs `make cdc` on the default build) |
 | Line and branch coverage of the RTL | 90 % | 100 % of the lines (513 of 513) and of the branches (948 of 948) with 18 listed exclusions, 174 of 174 covergroup bins, 94.9 % of the toggle points of the unit testbenches, from the first whole run over the 35 CI tests and the 11 unit testbenches (`tb_ddmtd` and `tb_exchm` as their CI subsets), RTL of commit 7ce29ac, testbenches of commit 2acf8b0 | `make coverage` |
 | Flop bits, default build | | 83,676 on commit 3baead0 (86,188 after the parse result trim and 86,716 before it) | `make synth-flops` |
-| Unit layout at one port, N = 14, depth 8 | setup and hold >= 0 at both corners, 0 DRC | `mto_ddmtd` signed off (worst setup +32.8 ps, worst hold +12.1 ps, Gray copy bounds +20.3 ps minimum and +32.8 ps maximum, 0 hold buffers, 0 DRC) on commit 6712ff5; `mto_tod` (setup +27.9 ps, hold +11.6 ps) and `mto_regs` (setup +61.3 ps, hold +9.6 ps, 291 hold buffers) signed off with 0 DRC on commit c36ae99, timed with the constraints of 3314064; `mto_servo` signed off on commit 7ce29ac (setup +59.7 ps, hold +12.8 ps, 0 hold buffers, 0 DRC); `mto_txts` laid out on commit 7ce29ac and signed off with the constraints of d4e6d80 (setup +293.7 ps, hold +15.6 ps, 7 hold buffers, 0 DRC); `mto_rxts` and `mto_exch` have not completed a run | `make layout UNIT=<unit>`, `make layout-report` |
+| Unit layout at one port, N = 14, depth 8 | setup and hold >= 0 at both corners, 0 DRC | `mto_ddmtd` signed off (worst setup +32.8 ps, worst hold +12.1 ps, Gray copy bounds +20.3 ps minimum and +32.8 ps maximum, 0 hold buffers, 0 DRC) on commit 6712ff5; `mto_tod` (setup +27.9 ps, hold +11.6 ps) and `mto_regs` (setup +61.3 ps, hold +9.6 ps, 291 hold buffers) signed off with 0 DRC on commit c36ae99, timed with the constraints of 3314064; `mto_servo` signed off on commit 7ce29ac (setup +59.7 ps, hold +12.8 ps, 0 hold buffers, 0 DRC); `mto_txts` laid out on commit 7ce29ac and signed off with the constraints of d4e6d80 (setup +293.7 ps, hold +15.6 ps, 7 hold buffers, 0 DRC); `mto_exch` signed off on commit 7ce29ac (setup +313.6 ps, hold +14.0 ps, 0 hold buffers, 0 DRC); `mto_rxts` has not completed a run | `make layout UNIT=<unit>`, `make layout-report` |
 | CI wall time, 8 cores | 45 min | 41 min on six cores (`taskset -c 2-7`), commit 6bb0298, empty HOME, beside the end of the two-core run; all 46 test targets, 47 mutant rows, 6 proofs, the crossing check and 2,553 pcap frames passing | `.ci/run` |
 | CI wall time, 2 cores | 80 min | 96 min on commit ed85f52 (`taskset -c 0,1`, empty HOME), with a layout, other builds and for its last 30 min a six-core CI run on the other cores: lint and structure 0.8, proofs with the crossing check beside them 9.3, tests 50.1, mutants 35.0 (47 rows), capture check 0.2 | `taskset -c 0,1 .ci/run` |
 
 Synthesis is before placement (ideal clocks, no wire load). At this size the
 block is placed and routed unit by unit with one port and a record FIFO depth
 of 8, with a budget on every port between two units (`doc/implementation.rst`).
-`mto_ddmtd`, `mto_tod`, `mto_regs`, `mto_servo` and `mto_txts` have completed layout.
+`mto_ddmtd`, `mto_tod`, `mto_regs`, `mto_servo`, `mto_txts` and `mto_exch` have completed layout.
 
 ## Known issues
 
@@ -170,7 +170,7 @@ Tests listed in `dv/tests/known_fail.txt` are expected to fail, and
 | Switchover range | An offset difference beyond about 2.1 s between the two references saturates the pending step of a switchover. Firmware steps the TOD for such differences. |
 | Not run | `top-linerate_p8_n16_d64` (from +20 ppm at P = 8, N = 16) was stopped at 11 ms of its 90 ms, because an 8-port N = 16 run simulates about 6 us per second (`top-lock_p20_2step_p8_n16_d64` took 3 h 9 min), and `top-linerate_m20_p8_n16_d64` covers the same corner from -20 ppm. |
 | Size | The last synthesis gave 453,760 cells for the default build, far above the 40,000-cell guidance for one layout run. In that build `mto_ddmtd` (48,607 cells) and `mto_regs` (40,499) are above it on their own, and each `mto_rxts` has 36,669 to 38,079 cells. At one port the flow's synthesis gave 29,142 cells for `mto_exch` (47,166 before its channels shared one difference pipeline, see `doc/implementation.rst`), 22,303 for `mto_servo` and 13,846 for `mto_ddmtd`. |
-| Layout | `mto_ddmtd`, `mto_tod`, `mto_regs`, `mto_servo` and `mto_txts` are signed off. `mto_rxts` and `mto_exch` have not completed a run. `mto_regs` was not timed again after its FIFO pop outputs joined the flop port class. The top-level glue, the wires between units and the top-level clock tree are covered only by the port budgets, and the bounds of the Gray copies and samplers do not include the top-level clock tree. |
+| Layout | `mto_ddmtd`, `mto_tod`, `mto_regs`, `mto_servo`, `mto_txts` and `mto_exch` are signed off. `mto_rxts` has not completed a run. `mto_regs` was not timed again after its FIFO pop outputs joined the flop port class. The top-level glue, the wires between units and the top-level clock tree are covered only by the port budgets, and the bounds of the Gray copies and samplers do not include the top-level clock tree. |
 | `make synth` with the unit hierarchy | The target keeps the units as hierarchy, prints a table per unit and times the netlist through the unit boundaries. On commit 3baead0 it took 24 min of wall time on a loaded machine, with a peak resident memory of 1.5 GB in Yosys and 1.9 GB in OpenSTA. Its only failing check is still the fast-corner minimum bound of the Gray copies (-29.3 ps), which is left to hold repair. |
 | One-step editor proof | `txts_edit` proves which octets the editor can change, with the allowed octets derived from the parser's outputs, but not the values written into them, which only `make unit-txts` and `make pcap-check` check. It assumes the parser's output contract, which the bound checker asserts in simulation but no proof covers. |
 | CI time on two cores | The two-core run of commit ed85f52 took 96 min against the target of about 80 min, with the other six cores busy, so it has about 24 min of margin to the 120-minute landing limit. Its largest parts were the tests (97.8 min of CPU time, of which the three top-level builds take about 38) and the mutants (69 min of CPU time, the register rows the most). Since then `tb_regs` is built without Verilator's logic deduplication, which cut its build from 145 s to 78 s of CPU time and rows M05 and M21 from 120 s to 31 s and 33 s each, and the proof tasks run in parallel. With two jobs `make formal-ci` took 431 s of CPU time and 512 s wall, against 385 s and 643 s one task at a time, both on a loaded machine. The whole two-core run has not been timed again. The top-level builds spend nearly all their time in the C++ compiler, and none of them can serve the tests of another, because `merge_preset_n14` is the only N = 14 case and the `P4_N10_D16` tests need four ports. |
