@@ -100,7 +100,7 @@ closed-loop tests run with a 5 us fiber each way, 5 ps rms recovered-clock
 jitter and a Sync every 5.3 us, and score every record read after the aligned
 status is set. CI runs every `top-*` and `unit-*` target of the table that is
 not a `make long` run as a pass or fail check, and the figures of those rows
-come from the CI run of commit 6bb0298. The `make long` runs (marked L) ran to
+come from the CI run of commit 8d9c859. The `make long` runs (marked L) ran to
 their end on commits 7f2f3f0 to cb2e27f, except the full `unit-exchm` run,
 which ran again on commit 11fe854. The RTL changes after cb2e27f were not run in
 `make long` apart from that unit run. They move the address decode and the
@@ -129,15 +129,15 @@ with 68 of 68 records per port and direction.
 | Lock at P = 1, D = 8 and at P = 8, D = 64, N = 10 (L) | as above | both aligned 288.6 us, timestamps peak 8.3 ps | `top-lock_p20_2step_p1_n10_d8`, `top-lock_p20_2step_p8_n10_d64` |
 | RX timestamps with the RX edge held on and swept across a core edge, N = 14 (L) | 50 ps / 200 ps | 8,850 on the reference clock (5.6 ps rms, peak 13.6 ps), 3,744 on port 1's own clock (7.8 ps rms, peak 14.6 ps), 70 TX (peak 11.8 ps) | `top-merge_edge_n14` |
 | RX timestamps with the RX edge held within 10 ps of a core edge and swept, N = 14, loops preset | 50 ps / 200 ps | 2,629 on the reference clock (2.4 ps rms, peak 4.2 ps, 2,061 within 10 ps of a core edge), 1,130 on port 1's own clock (peak 3.4 ps) | `top-merge_preset_n14` |
-| One-step editor latency, edited or not | identical | 13 cycles for every start and terminate word, 20,989 words | `unit-txts` |
-| Edited frames decoded by tshark against the model | all fields | 2,547 frames, 0 mismatches | `pcap-check` |
+| One-step editor latency, edited or not | identical | 13 cycles for every start and terminate word, 21,001 words | `unit-txts` |
+| Edited frames decoded by tshark against the model | all fields | 2,553 frames, 0 mismatches | `pcap-check` |
 | Records of a random malformed TX stream (runts, lost terminates, back-to-back SOFs, error characters) | each record its own frame's TOD | 4,000 frames, every record correct, counters balanced | `unit-txts` |
 | Record conservation at line rate, bursts on every port in both directions (L) | exactly one record each | P = 1 / D = 8: 20 of 20 per direction at N = 10 and at N = 16 after alignment from +20 ppm; P = 8 / D = 64: 68 of 68 per port and direction at N = 10 and at N = 16 after alignment from -20 ppm; overflow drops exactly as predicted (13 at D = 8, 69 at D = 64) | `top-linerate_p1_n10_d8`, `top-linerate_p1_n16_d8`, `top-linerate_p8_n10_d64`, `top-linerate_m20_p8_n16_d64`, `top-linerate_overflow_p1_n10_d8`, `top-linerate_overflow_p8_n16_d64` |
 | Reconfiguration while locked: gain, asymmetry, RX and TX latency, switchover, refused commit, commit at a reference loss, rollover during a slew, FFW rate limit reached | no TOD step, at most `SLEW_MAX` per epoch, FFW within `FFW_DMAX` | largest TOD move 8.01 ns per epoch against a 16.01 ns bound, every phase-locked FFW equal to the model, TOD within 5 ps of the plant after settling, FFW held at a 0.179 ppm limit in 22 locked epochs | `top-reconfig_*` |
 | Loss of the reference per cause (link, stopped RX clock, frequency out of range, missing phase samples, exchange timeout) | holdover at the rule's epoch, FFW held, clean return | every holdover at the epoch of the rule, held FFW equal to the average, trim frozen, relock and realign within 100 us | `top-loss_*` |
 | Exchange faults from the master (ten kinds) | counted, interrupt raised, lock held | every count and interrupt as the model expects, TOD peak 6.0 ps, FFW steps at most 0.34 of the limit | `top-exch_faults_2step` |
 | Delay_Reqs at more than twice the round-trip rate, answers late and lost | lock held, table counts as the model | 135 Delay_Reqs, 11 evictions and 1 expiry as expected, lock and alignment held | `top-dreq_rate_2step` |
-| Pending step exports and drain, exact against a model | exact | 719,980 checks, 0 failed | `unit-tod` |
+| Pending step exports and drain, exact against a model | exact | 719,973 checks, 0 failed | `unit-tod` |
 | Delay_Req table, offset age and candidate channel against the reference model | bit-exact | 13,755 directed checks on commit 11fe854; 335 checks on 24 random streams of 100,000 cycles (L), of which CI runs 4 streams and 295 checks | `unit-exch`, `unit-exchm` |
 | Cells, default build (4 ports, N = 14, depth 16) (S) | | 453,760 cells, 81,348 flops, 66,375.5 um2, of which the four `mto_rxts` take 33.2 % and the four `mto_txts` 26.8 % (table per unit in `doc/implementation.rst`) | `make synth` |
 | Worst setup slack at the slow corner: clk / hclk / rx_clk (S) | >= 0 | +712.1 ps / +63.6 ps / +46.6 ps | `make synth` |
@@ -148,7 +148,7 @@ with 68 of 68 records per port and direction.
 | Line and branch coverage of the RTL | 90 % | 100 % of the lines (513 of 513) and of the branches (948 of 948) with 18 listed exclusions, 174 of 174 covergroup bins, 94.9 % of the toggle points of the unit testbenches, from the first whole run over the 35 CI tests and the 11 unit testbenches (`tb_ddmtd` and `tb_exchm` as their CI subsets), RTL of commit 7ce29ac, testbenches of commit 2acf8b0 | `make coverage` |
 | Flop bits, default build | | 83,676 on commit 3baead0 (86,188 after the parse result trim and 86,716 before it) | `make synth-flops` |
 | Unit layout at one port, N = 14, depth 8 | setup and hold >= 0 at both corners, 0 DRC | `mto_ddmtd` signed off (worst setup +32.8 ps, worst hold +12.1 ps, Gray copy bounds +20.3 ps minimum and +32.8 ps maximum, 0 hold buffers, 0 DRC) on commit 6712ff5; `mto_tod` (setup +27.9 ps, hold +11.6 ps) and `mto_regs` (setup +61.3 ps, hold +9.6 ps, 291 hold buffers) signed off with 0 DRC on commit c36ae99, timed with the constraints of 3314064; `mto_servo` signed off on commit 7ce29ac (setup +59.7 ps, hold +12.8 ps, 0 hold buffers, 0 DRC); `mto_txts` laid out on commit 7ce29ac and signed off with the constraints of d4e6d80 (setup +293.7 ps, hold +15.6 ps, 7 hold buffers, 0 DRC); `mto_exch` signed off on commit 7ce29ac (setup +313.6 ps, hold +14.0 ps, 0 hold buffers, 0 DRC); `mto_rxts` has not completed a run | `make layout UNIT=<unit>`, `make layout-report` |
-| CI wall time, 8 cores | 45 min | 41 min on six cores (`taskset -c 2-7`), commit 6bb0298, empty HOME, beside the end of the two-core run; all 46 test targets, 47 mutant rows, 6 proofs, the crossing check and 2,553 pcap frames passing | `.ci/run` |
+| CI wall time, 8 cores | 45 min | 31 min on five cores (`taskset -c 0-4`), commit 8d9c859, empty HOME, beside a layout on the other three cores: lint and structure 0.7, crossing check and proofs side by side 2.6, tests 14.7, mutants 12.9 (49 rows), capture check 0.2; all 46 test targets, 49 mutant rows (43 killed, 5 proved equivalent, 1 waived), 9 proofs, the crossing check and 2,553 pcap frames passing | `.ci/run` |
 | CI wall time, 2 cores | 80 min | 96 min on commit ed85f52 (`taskset -c 0,1`, empty HOME), with a layout, other builds and for its last 30 min a six-core CI run on the other cores: lint and structure 0.8, proofs with the crossing check beside them 9.3, tests 50.1, mutants 35.0 (47 rows), capture check 0.2 | `taskset -c 0,1 .ci/run` |
 
 Synthesis is before placement (ideal clocks, no wire load). At this size the
@@ -173,7 +173,7 @@ Tests listed in `dv/tests/known_fail.txt` are expected to fail, and
 | Layout | `mto_ddmtd`, `mto_tod`, `mto_regs`, `mto_servo`, `mto_txts` and `mto_exch` are signed off. `mto_rxts` has not completed a run. `mto_regs` was not timed again after its FIFO pop outputs joined the flop port class. The top-level glue, the wires between units and the top-level clock tree are covered only by the port budgets, and the bounds of the Gray copies and samplers do not include the top-level clock tree. |
 | `make synth` with the unit hierarchy | The target keeps the units as hierarchy, prints a table per unit and times the netlist through the unit boundaries. On commit 3baead0 it took 24 min of wall time on a loaded machine, with a peak resident memory of 1.5 GB in Yosys and 1.9 GB in OpenSTA. Its only failing check is still the fast-corner minimum bound of the Gray copies (-29.3 ps), which is left to hold repair. |
 | One-step editor proof | `txts_edit` proves which octets the editor can change, with the allowed octets derived from the parser's outputs, but not the values written into them, which only `make unit-txts` and `make pcap-check` check. It assumes the parser's output contract, which the bound checker asserts in simulation but no proof covers. |
-| CI time on two cores | The two-core run of commit ed85f52 took 96 min against the target of about 80 min, with the other six cores busy, so it has about 24 min of margin to the 120-minute landing limit. Its largest parts were the tests (97.8 min of CPU time, of which the three top-level builds take about 38) and the mutants (69 min of CPU time, the register rows the most). Since then `tb_regs` is built without Verilator's logic deduplication, which cut its build from 145 s to 78 s of CPU time and rows M05 and M21 from 120 s to 31 s and 33 s each, and the proof tasks run in parallel. With two jobs `make formal-ci` took 431 s of CPU time and 512 s wall, against 385 s and 643 s one task at a time, both on a loaded machine. The whole two-core run has not been timed again. The top-level builds spend nearly all their time in the C++ compiler, and none of them can serve the tests of another, because `merge_preset_n14` is the only N = 14 case and the `P4_N10_D16` tests need four ports. |
+| CI time on two cores | The two-core run of commit ed85f52 took 96 min against the target of about 80 min, with the other six cores busy, so it has about 24 min of margin to the 120-minute landing limit. Its largest parts were the tests (97.8 min of CPU time, of which the three top-level builds take about 38) and the mutants (69 min of CPU time, the register rows the most). Since then `tb_regs` is built without Verilator's logic deduplication, which cut its build from 145 s to 78 s of CPU time and rows M05 and M21 from 120 s to 31 s and 33 s each, and the proof tasks run in parallel. With two jobs `make formal-ci` took 431 s of CPU time and 512 s wall, against 385 s and 643 s one task at a time, both on a loaded machine. The whole two-core run has not been timed again. The five-core run of commit 8d9c859 used 67.4 min of CPU time in its tests, 54.3 in its mutants, 8.1 in its proofs and 2.9 in the crossing check, so two cores need at least about 67 min for it. The top-level builds spend nearly all their time in the C++ compiler, and none of them can serve the tests of another, because `merge_preset_n14` is the only N = 14 case and the `P4_N10_D16` tests need four ports. |
 | Deglitch window below the glitch zone | The register accepts any `DGL_WIN` from 1 to 4095, but the window must be longer than the glitch zone of the beat edges (`doc/spec.rst`, DDMTD sampling). With `DGL_WIN` = 1 and 5 ps rms RX jitter, a lane at +26 ppm at N = 10 made the bound checker's `a_no_overwrite` fire in `tb_ddmtd`: the deglitcher accepted more than one edge per beat, and a phase word was overwritten before `mto_sync_word` took it. Nothing refuses such a window, so the `tb_ddmtd` case with a window of 1 runs without jitter. |
 | Crossing check | `make cdc` works on word-level cells, so a crossing into one bit of an arithmetic cell is listed for every bit it drives. Data input ports are not tied to a clock, because Yosys does not read the SDC, so only reset inputs count as sources. Whether the bounded delays hold is left to timing. |
 | Coverage | The figures are of the RTL of commit 7ce29ac. The reference status fix in `mto_servo_ref` and the named widths of `mto_rxts` came later and were not measured, and the full `tb_ddmtd` and `tb_exchm` runs of `make long` have no coverage data. Toggle coverage has no goal and its misses were not judged one by one. |
