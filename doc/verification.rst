@@ -1659,22 +1659,22 @@ unit testbenches from commit ``2acf8b0``, which adds the cases below. The run
 was stopped once and resumed, and the ``tb_ddmtd`` data was made with
 ``make build/cov/unit-ddmtd.dat`` between the two parts.
 
-======  ===============  ================  =========================  ==============
-Group   Line             Branch            Toggle                     Bins
-======  ===============  ================  =========================  ==============
-common  86/86 (100.0%)   144/144 (100.0%)  11,408/13,468 (84.7%)
-ddmtd   74/74 (100.0%)   188/188 (100.0%)  15,821/16,560 (95.5%)      16/16 (100.0%)
-exch    69/69 (100.0%)   152/152 (100.0%)  30,078/30,864 (97.5%)      6/6 (100.0%)
-fifo                                                                  6/6 (100.0%)
-parser                                                                79/79 (100.0%)
-regs    72/72 (100.0%)   162/162 (100.0%)  26,775/27,916 (95.9%)      46/46 (100.0%)
-rxts    27/27 (100.0%)   44/44 (100.0%)    4,623/4,730 (97.7%)
-servo   113/113 (100.0%) 108/108 (100.0%)  16,533/16,836 (98.2%)      16/16 (100.0%)
-stamp                                                                 5/5 (100.0%)
-tod     47/47 (100.0%)   76/76 (100.0%)    14,141/15,448 (91.5%)
-txts    25/25 (100.0%)   74/74 (100.0%)    7,423/7,758 (95.7%)
-all     513/513 (100.0%) 948/948 (100.0%)  126,802/133,580 (94.9%)    174/174 (100.0%)
-======  ===============  ================  =========================  ==============
+======  ================  ================  =======================  ================
+Group   Line              Branch            Toggle                   Bins
+======  ================  ================  =======================  ================
+common  86/86 (100.0%)    144/144 (100.0%)  11,408/13,468 (84.7%)
+ddmtd   74/74 (100.0%)    188/188 (100.0%)  15,821/16,560 (95.5%)    16/16 (100.0%)
+exch    69/69 (100.0%)    152/152 (100.0%)  30,078/30,864 (97.5%)    6/6 (100.0%)
+fifo                                                                 6/6 (100.0%)
+parser                                                               79/79 (100.0%)
+regs    72/72 (100.0%)    162/162 (100.0%)  26,775/27,916 (95.9%)    46/46 (100.0%)
+rxts    27/27 (100.0%)    44/44 (100.0%)    4,623/4,730 (97.7%)
+servo   113/113 (100.0%)  108/108 (100.0%)  16,533/16,836 (98.2%)    16/16 (100.0%)
+stamp                                                                5/5 (100.0%)
+tod     47/47 (100.0%)    76/76 (100.0%)    14,141/15,448 (91.5%)
+txts    25/25 (100.0%)    74/74 (100.0%)    7,423/7,758 (95.7%)
+all     513/513 (100.0%)  948/948 (100.0%)  126,802/133,580 (94.9%)  174/174 (100.0%)
+======  ================  ================  =======================  ================
 
 The summary left out 329 line and branch points at the 18 excluded lines,
 and 21 cover statement points that are not covergroup bins. Toggle points
