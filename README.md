@@ -172,6 +172,7 @@ Tests listed in `dv/tests/known_fail.txt` are expected to fail, and
 | Size | The last synthesis gave 453,760 cells for the default build, far above the 40,000-cell guidance for one layout run. In that build `mto_ddmtd` (48,607 cells) and `mto_regs` (40,499) are above it on their own, and each `mto_rxts` has 36,669 to 38,079 cells. At one port the flow's synthesis gave 29,142 cells for `mto_exch` (47,166 before its channels shared one difference pipeline, see `doc/implementation.rst`), 22,303 for `mto_servo` and 13,846 for `mto_ddmtd`. |
 | Layout | `mto_ddmtd`, `mto_tod`, `mto_regs`, `mto_servo`, `mto_txts` and `mto_exch` are signed off. `mto_rxts` has not completed a run. `mto_regs` was not timed again after its FIFO pop outputs joined the flop port class. The top-level glue, the wires between units and the top-level clock tree are covered only by the port budgets, and the bounds of the Gray copies and samplers do not include the top-level clock tree. |
 | `make synth` with the unit hierarchy | The target keeps the units as hierarchy, prints a table per unit and times the netlist through the unit boundaries. On commit 3baead0 it took 24 min of wall time on a loaded machine, with a peak resident memory of 1.5 GB in Yosys and 1.9 GB in OpenSTA. Its only failing check is still the fast-corner minimum bound of the Gray copies (-29.3 ps), which is left to hold repair. |
+| Record conservation proofs | The TX path is proved from frame end to the record FIFO, and the RX path in two parts that meet at the item and result crossings, which `async_fifo` proves on their own in `make formal`. The RX proof leaves the crossings' ready and flush free, so that a write is refused only during a flush is checked only by the simulation assertions `a_sfd_no_overflow` and `a_res_no_overflow`, and the pairing of items and results on the core side only by `unit-rxts`. |
 | One-step editor proof | `txts_edit` proves which octets the editor can change, with the allowed octets derived from the parser's outputs, but not the values written into them, which only `make unit-txts` and `make pcap-check` check. It assumes the parser's output contract, which the bound checker asserts in simulation but no proof covers. |
 | CI time on two cores | The two-core run of commit ed85f52 took 96 min against the target of about 80 min, with the other six cores busy, so it has about 24 min of margin to the 120-minute landing limit. Its largest parts were the tests (97.8 min of CPU time, of which the three top-level builds take about 38) and the mutants (69 min of CPU time, the register rows the most). Since then `tb_regs` is built without Verilator's logic deduplication, which cut its build from 145 s to 78 s of CPU time and rows M05 and M21 from 120 s to 31 s and 33 s each, and the proof tasks run in parallel. With two jobs `make formal-ci` took 431 s of CPU time and 512 s wall, against 385 s and 643 s one task at a time, both on a loaded machine. The whole two-core run has not been timed again. The five-core run of commit 8d9c859 used 67.4 min of CPU time in its tests, 54.3 in its mutants, 8.1 in its proofs and 2.9 in the crossing check, so two cores need at least about 67 min for it. The top-level builds spend nearly all their time in the C++ compiler, and none of them can serve the tests of another, because `merge_preset_n14` is the only N = 14 case and the `P4_N10_D16` tests need four ports. |
 | Deglitch window below the glitch zone | The register accepts any `DGL_WIN` from 1 to 4095, but the window must be longer than the glitch zone of the beat edges (`doc/spec.rst`, DDMTD sampling). With `DGL_WIN` = 1 and 5 ps rms RX jitter, a lane at +26 ppm at N = 10 made the bound checker's `a_no_overwrite` fire in `tb_ddmtd`: the deglitcher accepted more than one edge per beat, and a phase word was overwritten before `mto_sync_word` took it. Nothing refuses such a window, so the `tb_ddmtd` case with a window of 1 runs without jitter. |
