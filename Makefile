@@ -152,10 +152,10 @@ formal-ci:
 # Clock domain crossings of the default build, and of every shipped build
 # outside CI. Every build has the same crossings per port.
 cdc:
-	@bash syn/cdc.sh $(BUILD) "$(DEFAULT_PARAMS)"
+	@REGFILE_LIB=$(REGFILE_LIB) bash syn/cdc.sh $(BUILD) "$(DEFAULT_PARAMS)"
 
 cdc-all:
-	@bash syn/cdc.sh $(BUILD) $(LINT_PARAMS)
+	@REGFILE_LIB=$(REGFILE_LIB) bash syn/cdc.sh $(BUILD) $(LINT_PARAMS)
 
 # Coverage of the unit benches and CI top-level tests, outside CI
 COV_DIR    := $(BUILD)/cov

@@ -13,14 +13,10 @@ mkdir -p "$out"
 export TMPDIR=/tmp
 rc=0
 
-# Find the register file Liberty of the PDK
-if [ -z "${FLOW_HOME:-}" ]; then
-  echo "cdc: FLOW_HOME is not set, point it at OpenROAD-flow-scripts"
-  exit 1
-fi
-regfile_lib=$FLOW_HOME/platforms/asap7/lib/NLDM/fakeregfile_64x64.lib
+# Check the register file Liberty of the PDK, which the Makefile names
+regfile_lib=${REGFILE_LIB:-}
 if [ ! -f "$regfile_lib" ]; then
-  echo "cdc: $regfile_lib not found"
+  echo "cdc: register file Liberty '$regfile_lib' not found, set FLOW_HOME"
   exit 1
 fi
 

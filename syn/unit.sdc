@@ -12,9 +12,8 @@ set hclk_period [expr {$clk_period / (1.0 - pow(2.0, -$ddmtd_log2n))}]
 # A cfg_ port comes straight from a configuration flop of mto_regs, and
 # so do the record FIFO pops of mto_regs and the TOD commands from mto_servo
 # and mto_regs, so their sender keeps a short share and the receiver gets
-# the rest. Every other port is split
-# evenly. The minimum delays promise and assume one external
-# clock-to-Q.
+# the rest. Every other port is split evenly. The minimum delays promise and
+# assume one external clock-to-Q.
 set wire_allowance [expr {$clk_period / 10.0}]
 set flop_share     [expr {$clk_period / 5.0}]
 set even_share     [expr {($clk_period - $wire_allowance) / 2.0}]
