@@ -232,24 +232,42 @@ Word  Bits      Field
 3     29:0      timestamp nanoseconds
 ====  ========  ===============================================
 
+An RX record without the coarse bit is accurate only while the core and RX
+frequencies are steady, as in phase lock. After a step of either frequency it
+can be off by several hundred ps or more until the tracker has followed the
+step, and the coarse bit does not show it (see ``spec.rst``, DDMTD and
+phase).
+
 Record drain and lossless bursts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The APB4 completer takes one 32-bit transfer every two cycles at best, and
 every FIFO shares it. A record is four words, so firmware that does nothing
 else drains one record every 8 cycles in total. With F record FIFOs each
-receiving an event frame every t cycles (t < 8F), a burst of B event frames
-per FIFO is lossless in depth D when B <= D / (1 - t / 8F). For minimum-size
-event frames at line rate (t = 10.5) on every port in both directions (F =
-2P), the longest lossless bursts are:
+receiving an event frame every t cycles (t < 8F), a FIFO whose first record
+arrives in the setup phase of a read of its word 0 waits 8F + 1 cycles for
+its first pop while the other FIFOs hold records, and is then popped every 8F
+cycles. A push in the cycle of a pop still finds a full FIFO full, so a burst
+of B event frames per FIFO is lossless in depth D when
+
+.. code-block:: text
+
+   B - 1 - floor((floor((B - 1) x t) - 2) / 8F) < D
+
+For minimum-size event frames at line rate (t = 10.5) on every port in both
+directions (F = 2P), the longest bursts that are lossless at every phase of
+the firmware's round are:
 
 =====  =====  ======  ======  ======
 P      D = 8  D = 16  D = 32  D = 64
 =====  =====  ======  ======  ======
-1      23     46      93      186
-4      9      19      38      76
+1      21     44      90      183
+4      9      18      38      76
 8      8      17      34      69
 =====  =====  ======  ======  ======
+
+The estimate B <= 1 + (D - 1) / (1 - t / 8F) gives one frame more at P = 1
+with D = 32 and 64.
 
 Counters
 --------

@@ -905,11 +905,27 @@ The jitter of a sample grows as 1 / \|1 + d x 2^N\| towards the no-beat band,
 because the beat edge gets slower. With 5 ps rms jitter on the RX edges the
 unit testbench (``make unit-ddmtd``) measures a tracked phase error of about
 1.5 ps rms at N = 10 (1.7 ps at d = -0.67 x 2^-N) and 1 ps rms at N = 14 and
-16, with 0.4 to 1.0 ps rms from d = -11 to +15 ppm at N = 16. Merged timestamps are within about
-5 ps rms of the RX edge, most of which is the jitter of the edge itself. The
-same testbench sweeps d from -30 to +30 ppm at N = 16. Beat values are within
-0.01 x 2^-N of d there, and count values within 0.05 x 2^-N, including the
-no-beat point d = -2^-N itself.
+16, with 0.4 to 1.0 ps rms from d = -11 to +15 ppm at N = 16. While the core
+and RX frequencies are steady, as in phase lock, merged timestamps are within
+about 5 ps rms of the RX edge, most of which is the jitter of the edge itself.
+The same testbench sweeps d from -30 to +30 ppm at N = 16. Beat values are
+within 0.01 x 2^-N of d there, and count values within 0.05 x 2^-N, including
+the no-beat point d = -2^-N itself.
+
+After a step of either frequency the tracker's rate follows only through
+beta, over about 16 beat periods, and ``ph_ok`` stays set until a residual
+reaches 1/8 cycle. Records without the coarse bit can therefore be off by
+several hundred ps meanwhile, and the coarse bit does not show it. The FLL
+moves the FFW by at most ``FFW_DMAX`` per epoch (7.6 ppm at the values of the
+closed-loop testbench). A noise-free iteration of the alpha-beta update after
+a step of that size, over every d in range and every step time (a model, not
+a simulation of the RTL), gives a tracked phase error of up to 120 ps at
+N = 10 and up to half a cycle at N = 14 and 16, where a beat lasts up to
+4 x 2^N cycles. A phase more than a quarter cycle off can also make the merge
+take the wrong counter copy. At N = 16 the step can even leave a port that
+ends at d of about -11.4 to -7.1 ppm with a rate a whole number of cycles per
+beat off, which the wrapped residual does not show, so its records stay off
+with ``ph_ok`` set.
 
 TOD (``mto_tod``)
 ~~~~~~~~~~~~~~~~~

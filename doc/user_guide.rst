@@ -387,9 +387,14 @@ read of word 3 pops it.
 
 Word 0 also carries the sequenceId, domainNumber and messageType, so you can
 match a record to its frame. The coarse bit of an RX record is set when the
-port had no valid DDMTD phase. A record that arrives at a full FIFO is
-dropped and counted in ``RX_DROP`` or ``TX_DROP``. To keep room in the TX
-FIFOs, you can stop edited one-step Syncs from giving records with
+port had no valid DDMTD phase. The other RX records are accurate only while
+the core and RX frequencies are steady, as in phase lock. After a step of
+either frequency, such as an FFW step of the FLL, they can be off by several
+hundred ps or more until the tracker has followed the step, about 16 beat
+periods later, and the coarse bit does not show it (``spec.rst``, DDMTD and
+phase, gives the bound). A record that arrives at a full FIFO is dropped and
+counted in ``RX_DROP`` or ``TX_DROP``. To keep room in the TX FIFOs, you can
+stop edited one-step Syncs from giving records with
 ``TX_CTRL.one_step_norec``, because their timestamp is already in the frame.
 One-step editing itself is enabled per port with ``TX_CTRL.one_step_en``.
 

@@ -487,31 +487,14 @@ Record drain and burst length
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 The firmware of these tests reads at the full APB rate. Each transfer takes
-two cycles and the next setup phase follows the access phase at once. It
-visits the 2P record FIFOs in turn, reads word 0 and, when the present bit is
-set, words 1 to 3, so it takes at most one record from each FIFO per round. A
-record costs four words, so the block can deliver one record every 8 cycles
-in all.
-
-With F FIFOs receiving event frames every t cycles each, each FIFO is served
-once every 8F cycles while all of them hold records, and its level grows by
-1 - t / (8F) for each frame. A burst of B event frames per FIFO therefore
-fits in a FIFO of depth D when
-
-.. code-block:: text
-
-   B <= D / (1 - t / (8F))        for t < 8F
-
-For minimum-size frames at line rate (t = 10.5) on every port in both
-directions (F = 2P) this gives the following lossless burst lengths.
-
-=============  =====  =====  =====  =====
-Build          D = 8  16     32     64
-=============  =====  =====  =====  =====
-P = 1          23     46     93     186
-P = 4          9      19     38     76
-P = 8          8      17     34     69
-=============  =====  =====  =====  =====
+two cycles, and the next setup phase follows the access phase at once, except
+that every round starts one cycle late. It visits the 2P record FIFOs in
+turn, reads word 0 and, when the present bit is set, words 1 to 3, so it takes
+at most one record from each FIFO per round. Without the idle cycle this is
+the drain of the interface description (Record drain and lossless bursts),
+whose table gives the longest bursts that are lossless at every phase of the
+round. The idle cycle makes a full round 8F + 1 cycles, which lowers those
+lengths at P = 1 to 19, 39, 81 and 165 and leaves the others as they are.
 
 ``linerate_lossless`` sends B = D + floor(D x r / (1 - r)) - 1 event frames
 per FIFO with r = 10 / (16P), but never fewer than D, and reads during the
