@@ -24,8 +24,10 @@ mto_gray rx_clk {g_port[0].u_rxcnt.*.u_sync.sync_reg[0]*/D} "rx cycle counter"
 
 # DDMTD samplers
 # Each sampler flop takes a clock on its D pin. That path is not a timing
-# path, so it has no hold check, but its delay from the clock pin is bounded
-# so that the constant phase offset it adds stays small.
+# path, so it has no hold check. Its delay from the clock port is bounded to
+# keep the constant phase offset small, and the difference between the
+# rx_clk and clk sampler paths is held to sampler_skew_max (see unit.sdc) by
+# placing both sampler flops side by side next to the grouped clock pins.
 set sampler_max [expr {$clk_period / 32.0}]
 foreach {bit source} [list 0 [mto_ports {rx_clk*}] 1 [get_ports clk]] {
   set name "ddmtd sampler [get_full_name $source]"

@@ -5,6 +5,15 @@ set clk_period  2560
 set ddmtd_log2n 14
 set hclk_period [expr {$clk_period / (1.0 - pow(2.0, -$ddmtd_log2n))}]
 
+# DDMTD sampler skew
+# A port's phase is its sampler's view of rx_clk less the sampler's view of
+# clk, so any difference between the two sampler paths, hclk skew included,
+# is a constant error in every timestamp of the port. It changes with the
+# corner, so RX_LAT cannot trim it. It is kept to T/512 (5 ps), a tenth of
+# the 50 ps timestamp budget. OpenSTA cannot bound the difference of two
+# paths, so the sign-off measures it at both corners.
+set sampler_skew_max [expr {$clk_period / 512.0}]
+
 # Port budget between units
 # The two sides of a port between units share the period after the wire
 # allowance, which also covers the clock skew between the units. Each side
