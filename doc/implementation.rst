@@ -106,6 +106,10 @@ Gray copies to RX sync        min T/32, max T/8     The copies change after the
                                                     samplers can see the
                                                     ``clk`` edge and within
                                                     T/8 of it.
+Difference of the ``rx_clk``  T/512 at each corner  It is a constant phase
+and ``clk`` sampler paths,    (sign-off only)       error of the port's
+``hclk`` skew included                              timestamps that differs by
+                                                    corner.
 ``cnt_reg`` to ``gray_fall``  T/2                   Falling-edge copy, timed by
                                                     the normal check.
 ============================  ====================  ==========================
@@ -116,6 +120,13 @@ is the RX cycle counter of ``mto_ddmtd_rxcnt``. The Gray copies are
 synchronizers. ``mto_ddmtd`` holds the copies and one pair of synchronizers
 for each port, and passes the synchronized counts (``rx_gray_rise``,
 ``rx_gray_fall``) to the port's ``mto_rxts`` in the RX clock. Each bound has a ``-comment`` that names it in the OpenSTA reports.
+
+No SDC command bounds the difference of two paths, so the sampler skew is
+held by placement and measured at sign-off. The ``mto_ddmtd`` run groups the
+``clk`` and ``rx_clk`` pins on one edge (``syn/mto_ddmtd_pins.tcl``, before
+pin placement) and moves the sampler flops to one point beside them after
+global placement, where detailed placement puts them side by side and they
+keep their size (``syn/mto_ddmtd_sampler.tcl``).
 
 Every data port is timed against its own clock with 640 ps (T/4) of
 external delay on each side. The minimum delay is 50 ps on inputs and 0 ps

@@ -1938,6 +1938,15 @@ bounds the minimum and maximum delay from the ``clk`` pins to the first RX
 synchronizer flops of both copies, relative to the DDMTD sampler paths, to
 within T/8 at every corner, which keeps the merge windows' margin.
 
+The phase of a port is measured between two sampler flops, so the difference
+between the ``rx_clk`` path and the ``clk`` path into them, with the ``hclk``
+skew between the two flops, is a constant error in every timestamp of the
+port. It changes with the corner, so ``RX_LAT`` cannot trim it out. This
+difference must stay within T/512 (5 ps), a tenth of the 50 ps timestamp
+budget, at every corner. Each Gray copy bound is one timing path that holds
+both clock arrivals, so it needs no such rule, and its margin of about T/8
+dwarfs the 5 ps that the sampler difference can add to the measured phase.
+
 Registers and commit
 ~~~~~~~~~~~~~~~~~~~~
 

@@ -159,6 +159,16 @@ for {set b 0} {$b <= $num_ports} {incr b} {
   set_false_path -hold -to $sampler -comment $name
 }
 
+# DDMTD sampler skew
+# A port's phase is its sampler's view of rx_clk less the sampler's view of
+# clk, so any difference between the two sampler paths, hclk skew included,
+# is a constant error in every timestamp of the port. It changes with the
+# corner, so RX_LAT cannot trim it. It is kept to T/512 (5 ps), a tenth of
+# the 50 ps timestamp budget. OpenSTA cannot bound the difference of two
+# paths, so the unit sign-off of mto_ddmtd measures it at both corners, with
+# the sampled clock pins grouped and the sampler flops placed side by side.
+set sampler_skew_max [expr {$clk_period / 512.0}]
+
 # Gray core-cycle counter copies
 # gray_rise and gray_fall must reach the first RX synchronizer flops after
 # the samplers can see the clk edge and within T/8 of it, so an RX edge is
