@@ -125,8 +125,8 @@ No SDC command bounds the difference of two paths, so the sampler skew is
 held by placement and measured at sign-off. The ``mto_ddmtd`` run groups the
 ``clk`` and ``rx_clk`` pins on one edge (``syn/mto_ddmtd_pins.tcl``, before
 pin placement) and moves the sampler flops to one point beside them after
-global placement, where detailed placement puts them side by side and they
-keep their size (``syn/mto_ddmtd_sampler.tcl``).
+global placement, where detailed placement puts them side by side
+(``syn/mto_ddmtd_sampler.tcl``).
 
 Every data port is timed against its own clock with 640 ps (T/4) of
 external delay on each side. The minimum delay is 50 ps on inputs and 0 ps

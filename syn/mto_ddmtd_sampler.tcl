@@ -36,13 +36,13 @@ set margin [expr {2 * $dbu}]
 set x [expr {min(max($x_sum / $pins, [$core xMin] + $margin), [$core xMax] - $margin)}]
 set y [expr {min(max($y_sum / $pins, [$core yMin] + $margin), [$core yMax] - $margin)}]
 
-# Put every sampler there and keep its size
+# Put every sampler there
 # Detailed placement spreads them into neighbouring sites. Side by side they
 # share an hclk leaf and see alike wires from the clock pins, which keeps
-# the sampler skew within sampler_skew_max.
+# the sampler skew within sampler_skew_max. They are not marked dont_touch,
+# because clock tree synthesis moves their D pins onto the tree.
 foreach inst $samplers {
   $inst setLocation $x $y
   $inst setPlacementStatus PLACED
-  $inst setDoNotTouch 1
   puts "ddmtd sampler [$inst getName] at [expr {double($x) / $dbu}] [expr {double($y) / $dbu}]"
 }
