@@ -508,3 +508,42 @@ exchange keeps its values and cycles, which the reference model checks in
        bound assertions ``a_wait_bound``, ``a_wait_issued``, ``a_ref_first``
        and ``a_late_alone``, the exchange rows of the mutant table, and the
        closed-loop tests that use the exchange.
+
+Sign-off constraints
+--------------------
+
+The constraints were read against the timestamp budget after the units were
+laid out. The finding below changed the SDC and the sign-off of
+``mto_ddmtd``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - K1
+     - Each DDMTD sampler path was bounded alone, to T/32 from its clock
+       port. A layout in which ``clk`` reaches its sampler in 5 ps and
+       ``rx_clk`` reaches its own in 80 ps meets that bound, yet every phase
+       of the port reads 75 ps late, more than the whole 50 ps budget, and
+       the ``hclk`` skew between the two flops adds to it unbounded. The
+       difference also changes between corners, so ``RX_LAT`` cannot trim
+       it.
+     - major
+     - The difference between each ``rx_clk`` sampler path and the ``clk``
+       sampler path, with the ``hclk`` skew between the two flops, is held
+       to T/512 (5 ps) at both corners (``sampler_skew_max``). No SDC
+       command bounds a difference of two paths, so the ``mto_ddmtd`` run
+       groups the sampled clock pins and places the sampler flops side by
+       side, and the sign-off measures the difference. Each Gray copy bound
+       is one timing path from the ``clk`` flop to the RX synchronizer flop
+       with both clock arrivals in it, so it does not depend on a difference
+       of separately bounded paths.
+     - ``make layout UNIT=mto_ddmtd`` on commit ``dc02a19``: both sampler
+       flops on one ``hclk`` leaf buffer, a difference of 0.75 ps at the
+       slow and the fast corner. The top-level clock tree in front of the
+       unit is not laid out (``README.md``, Known issues).
