@@ -394,9 +394,12 @@ of threads, for example::
    taskset -c 4-7 make layout UNIT=mto_servo NUM_CORES=4
 
 The ``mto_servo`` run stayed under 1 GB of memory up to global route and
-used about 2.8 GB in detailed route. Run one layout at a time. ``make layout-report`` prints one table over every unit found below
-``build/layout`` and fails when a report, a section or a figure is missing
-or cannot be read.
+used about 2.8 GB in detailed route. Run one layout at a time.
+
+``make layout-report`` prints one table over every unit found below
+``build/layout`` and a verdict for each unit. It fails when a unit misses
+sign-off (see Sign-off checks), or when a report, a section or a figure is
+missing or cannot be read.
 
 ========================  ==============================================
 File                      Contents
@@ -440,6 +443,8 @@ File                                   Contents
 ``electrical.rpt``                     Slew, capacitance and fanout
                                        violators
 ``antenna.rpt``                        Antenna check of the routed nets
+``unrouted.rpt``                       Signal nets without routed wire
+                                       (empty when clean)
 ``check.rpt``                          Unclocked or unconstrained points
                                        (empty when clean)
 ``commit.txt``                         Commit that the run was started on
@@ -516,11 +521,35 @@ OpenRCX extracted after detailed route, at the slow and the fast corner with
 propagated clocks. A unit is signed off when:
 
 - setup and hold slack is at least zero on every clock at both corners,
-- the minimum and maximum bounds of the Gray copies are met at both corners
-  after hold repair (``mto_ddmtd`` only),
+- the slack of every named bound is at least zero at both corners after hold
+  repair (the Gray copies, the sampler delay and the sampler skew, all in
+  ``mto_ddmtd``),
+- every signal net with two or more terminals has routed wire in the final
+  database,
 - the detailed router leaves no DRC violation,
 - no net fails the antenna check, and no pin exceeds its maximum slew,
-  capacitance or fanout, or each one is listed below with its reason.
+  capacitance or fanout,
+- ``check.rpt`` is empty.
+
+The script writes every report and ``signoff.txt`` first, and the last line
+of ``signoff.txt`` is the number of misses. It then prints one line for each
+miss and exits with an error, so ``make layout-sta`` and ``make pnr`` fail.
+``make layout-report`` counts the misses again from the figures and fails
+when its count differs. A check that cannot run (a missing file or bound, or a
+router log that disagrees with the DRC report) stops the script at once.
+
+The sampler skew of port p is the skew between the sampler of ``rx_clk[p]``
+and the sampler of ``clk`` in ``u_sampler``, at each corner::
+
+   e = (A_D(rx_clk[p]) - A_CK(rx_clk[p])) - (A_D(clk) - A_CK(clk))
+
+A_D is the late arrival at the sampler's D pin of the clock edge that leaves
+the clock port at time zero, and A_CK is the late ``hclk`` arrival at the
+same flop's clock pin. The skew is taken at the rising and at the falling
+edge of the sampled clock, and ``signoff.txt`` gives the one of larger
+magnitude for each corner and port (``sampler_skew <corner> <p> <e>``). The
+sign-off checks the largest magnitude of e at both corners against
+``sampler_skew_max`` (ps), which the unit constraints must set.
 
 Cells, flops and area leave out fill, tap and antenna cells. Utilization
 is that area over the core area.

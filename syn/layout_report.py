@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 # Marettimo-PTP unit layout table
 
+import math
 import pathlib
 import re
 import sys
@@ -8,7 +9,9 @@ import sys
 UNITS = ["mto_rxts", "mto_txts", "mto_ddmtd", "mto_tod", "mto_regs", "mto_servo", "mto_exch"]
 CLOCKS = {"mto_rxts": ["clk", "rx_clk"], "mto_ddmtd": ["clk", "hclk", "rx_clk"]}
 GRAY_UNITS = ["mto_ddmtd"]
-COUNTS = ["cells", "flops", "hold_buffers", "drc", "antenna", "max_slew", "max_capacitance", "max_fanout"]
+SAMPLER_UNITS = ["mto_ddmtd"]
+VIOLATIONS = ["drc", "unrouted", "antenna", "max_slew", "max_capacitance", "max_fanout"]
+COUNTS = ["cells", "flops", "hold_buffers"] + VIOLATIONS
 FIGURES = ["area", "utilization"]
 
 
@@ -29,28 +32,43 @@ def read_signoff(unit, path):
         except (IndexError, ValueError):
             fail(f"{path}:{number}: cannot parse '{line}'")
         figures[tuple(words[:-1])] = value
-    keys = [(name,) for name in COUNTS + FIGURES]
+    keys = [(name,) for name in COUNTS + FIGURES + ["misses"]]
     for clock in CLOCKS.get(unit, ["clk"]):
         for check in ["setup", "hold"]:
             keys += [(check, corner, clock) for corner in ["WC", "BC"]]
         keys += [("insertion", bound, clock) for bound in ["min", "max"]]
     if unit in GRAY_UNITS:
         keys += [("bound", "gray_min"), ("bound", "gray_max")]
+    if unit in SAMPLER_UNITS:
+        keys += [("bound", "sampler_skew")]
+        for corner in ["WC", "BC"]:
+            if not any(key[:2] == ("sampler_skew", corner) for key in figures):
+                fail(f"{path}: no figure for sampler_skew {corner}")
     for key in keys:
         if key not in figures:
             fail(f"{path}: no figure for {' '.join(key)}")
     return figures
 
 
+# Largest sampler skew magnitude over corners and ports
+def sampler_skew(figures):
+    return max(abs(value) for key, value in figures.items() if key[0] == "sampler_skew")
+
+
 # List what keeps a unit from sign-off
-def misses(unit, figures):
-    found = []
+# A slack printed as -0.0 is negative.
+def misses(unit, figures, check_file):
+    if not check_file.is_file():
+        fail(f"{check_file} is missing")
+    found = ["unclocked or unconstrained points"] if check_file.stat().st_size else []
     for key, value in figures.items():
-        if key[0] in ("setup", "hold", "bound") and value < 0:
+        if key[0] in ("setup", "hold", "bound") and math.copysign(1.0, value) < 0:
             found.append(" ".join(key))
-    for name in ["drc", "antenna", "max_slew", "max_capacitance", "max_fanout"]:
+    for name in VIOLATIONS:
         if figures[(name,)] > 0:
             found.append(name)
+    if figures[("misses",)] != len(found):
+        fail(f"{unit}: layout-sta counted {figures[('misses',)]:.0f} misses, the table {len(found)}")
     return found
 
 
@@ -63,7 +81,8 @@ def main():
 
     header = ["Unit", "Commit", "Cells", "Flops", "Area um2", "Util %", "Clock",
               "Insertion", "Setup WC", "Setup BC", "Hold WC", "Hold BC", "Gray min",
-              "Gray max", "Hold buf", "DRC", "Antenna", "Slew", "Cap", "Fanout"]
+              "Gray max", "Sampler skew", "Hold buf", "DRC", "Unrouted", "Antenna", "Slew", "Cap",
+              "Fanout"]
     rows = []
     verdicts = []
     for unit in units:
@@ -78,6 +97,7 @@ def main():
         for index, clock in enumerate(CLOCKS.get(unit, ["clk"])):
             first = index == 0
             gray = unit in GRAY_UNITS and first
+            sampler = unit in SAMPLER_UNITS and first
             none = "n/a" if first else ""
             rows.append([
                 unit if first else "", commit if first else "",
@@ -92,10 +112,10 @@ def main():
                 f"{figures[('hold', 'WC', clock)]:.1f}", f"{figures[('hold', 'BC', clock)]:.1f}",
                 f"{figures[('bound', 'gray_min')]:.1f}" if gray else none,
                 f"{figures[('bound', 'gray_max')]:.1f}" if gray else none,
-            ] + [f"{figures[(name,)]:.0f}" if first else ""
-                 for name in ["hold_buffers", "drc", "antenna", "max_slew", "max_capacitance", "max_fanout"]])
-        missed = misses(unit, figures)
-        verdicts.append(f"{unit}: " + ("signed off" if not missed else "misses " + ", ".join(missed)))
+                f"{sampler_skew(figures):.1f}" if sampler else none,
+            ] + [f"{figures[(name,)]:.0f}" if first else "" for name in ["hold_buffers"] + VIOLATIONS])
+        missed = misses(unit, figures, root / unit / "check.rpt")
+        verdicts.append((unit, missed))
 
     # Print a reStructuredText simple table
     widths = [max(len(row[column]) for row in rows + [header]) for column in range(len(header))]
@@ -106,8 +126,11 @@ def main():
     for row in rows:
         print("  ".join(text.ljust(width) for text, width in zip(row, widths)).rstrip())
     print(rule)
-    for verdict in verdicts:
-        print(f"layout-report: {verdict}")
+    for unit, missed in verdicts:
+        print(f"layout-report: {unit}: " + ("misses " + ", ".join(missed) if missed else "signed off"))
+    failed = [unit for unit, missed in verdicts if missed]
+    if failed:
+        fail(f"{len(failed)} of {len(units)} units miss sign-off")
 
 
 if __name__ == "__main__":

@@ -17,6 +17,21 @@ proc need {file} {
   return $file
 }
 
+# Print a figure and keep it as a miss when it fails its limit
+# A slack printed as -0.0 is negative, so the text is judged and not the
+# number.
+set misses {}
+proc judge {line} {
+  global misses
+  say $line
+  set value [lindex $line end]
+  if {([lindex $line 0] in {setup hold bound} && [string match -* $value]) ||
+      ([lindex $line 0] in {drc antenna unrouted max_slew max_capacitance max_fanout} &&
+       $value > 0)} {
+    lappend misses $line
+  }
+}
+
 read_corners $lib_dir
 
 # Read the routed design and its extracted parasitics
@@ -37,6 +52,10 @@ if {[info exists ::env(LAYOUT_RETIME)] && $::env(LAYOUT_RETIME) ne ""} {
 
 # Apply the unit fanout limit, also to runs whose constraints lacked it
 source $::env(MTO_ROOT)/syn/unit.sdc
+if {$unit eq "mto_ddmtd" &&
+    (![info exists sampler_skew_max] || ![string is double -strict $sampler_skew_max])} {
+  error "layout-sta: sampler_skew_max is not set in syn/unit.sdc"
+}
 set_propagated_clock [all_clocks]
 foreach corner {WC BC} {
   read_spef -corner $corner [need $results/6_final.spef]
@@ -70,10 +89,10 @@ foreach clock [all_clocks] {
 }
 foreach corner {WC BC} {
   foreach clock [lsort $clocks] {
-    say [format "setup %s %s %.1f" $corner $clock \
-           [worst "setup $clock" -path_delay max -corner $corner -path_group $clock]]
-    say [format "hold %s %s %.1f" $corner $clock \
-           [worst "hold $clock" -path_delay min -corner $corner -path_group $clock]]
+    judge [format "setup %s %s %.1f" $corner $clock \
+             [worst "setup $clock" -path_delay max -corner $corner -path_group $clock]]
+    judge [format "hold %s %s %.1f" $corner $clock \
+             [worst "hold $clock" -path_delay min -corner $corner -path_group $clock]]
   }
 }
 
@@ -114,7 +133,56 @@ foreach {name delay pins} $bounds {
   foreach corner {WC BC} {
     set slack [expr {min($slack, [worst $name -path_delay $delay -corner $corner -to $pins])}]
   }
-  say [format "bound %s %.1f" $name $slack]
+  judge [format "bound %s %.1f" $name $slack]
+}
+
+# DDMTD sampler skew
+# Sampler bit p takes rx_clk[p] and the bit above the ports takes clk. The
+# offset of a sampler is the delay of a clock edge from its port to D less
+# the hclk arrival at the flop. A port's skew is its offset less that of
+# clk, at the edge of larger magnitude.
+if {$unit eq "mto_ddmtd"} {
+  set sampled {}
+  foreach port [get_ports rx_clk*] {
+    if {[regexp {^rx_clk(?:\[(\d+)\])?$} [get_full_name $port] -> index]} {
+      dict set sampled [expr {$index eq "" ? 0 : $index}] $port
+    }
+  }
+  if {[dict size $sampled] == 0} {
+    error "layout-sta: no rx_clk port"
+  }
+  set rx_names [lsort -integer [dict keys $sampled]]
+  set bits [concat $rx_names [llength $rx_names]]
+  dict set sampled clk [get_ports clk]
+  set skew_worst 0.0
+  foreach corner {WC BC} {
+    set offsets {}
+    foreach name [concat $rx_names clk] bit $bits {
+      set data [get_pins "u_sampler.*\[$bit\]*/D"]
+      set clock_pin [get_pins -quiet -of_objects [get_cells -quiet -of_objects $data] \
+                       -filter "is_register_clock"]
+      if {[llength $data] != 1 || [llength $clock_pin] != 1} {
+        error "layout-sta: no single sampler flop for bit $bit"
+      }
+      set clock_arrival [clock_pin_arrival hclk $clock_pin $corner]
+      foreach edge {rise fall} {
+        set arrival [edge_arrival [dict get $sampled $name] $edge $data $corner]
+        dict set offsets $name $edge [expr {$arrival - $clock_arrival}]
+      }
+    }
+    foreach name $rx_names {
+      set skew 0.0
+      foreach edge {rise fall} {
+        set value [expr {[dict get $offsets $name $edge] - [dict get $offsets clk $edge]}]
+        if {abs($value) > abs($skew)} {
+          set skew $value
+        }
+      }
+      set skew_worst [expr {max($skew_worst, abs($skew))}]
+      say [format "sampler_skew %s %s %.1f" $corner $name $skew]
+    }
+  }
+  judge [format "bound sampler_skew %.1f" [expr {$sampler_skew_max - $skew_worst}]]
 }
 
 # Electrical checks over both corners
@@ -122,13 +190,30 @@ if {![::tcl::mathfunc::finite [sta::max_fanout_check_limit]] ||
     [sta::max_fanout_check_limit] > $max_fanout} {
   error "layout-sta: no fanout limit"
 }
-say "max_slew [sta::max_slew_violation_count]"
-say "max_capacitance [sta::max_capacitance_violation_count]"
-say "max_fanout [sta::max_fanout_violation_count]"
+judge "max_slew [sta::max_slew_violation_count]"
+judge "max_capacitance [sta::max_capacitance_violation_count]"
+judge "max_fanout [sta::max_fanout_violation_count]"
 
 # Antenna check of the routed wires
 set antenna_nets [check_antennas -report_file $layout_dir/antenna.rpt]
-say "antenna $antenna_nets"
+judge "antenna $antenna_nets"
+
+# Signal nets without routed wire
+set unrouted {}
+foreach net [$block getNets] {
+  if {[$net getSigType] in {POWER GROUND} ||
+      [$net getITermCount] + [$net getBTermCount] < 2} {
+    continue
+  }
+  set wire [$net getWire]
+  if {$wire eq "NULL" || [$wire count] == 0} {
+    lappend unrouted [$net getName]
+  }
+}
+set channel [open $layout_dir/unrouted.rpt w]
+puts -nonewline $channel [join [lsort $unrouted] \n]
+close $channel
+judge "unrouted [llength $unrouted]"
 
 # Routing violations left by the detailed router
 # The report lists every violation and is empty when there is none. The
@@ -146,7 +231,7 @@ close $channel
 if {[llength $counts] == 0 || [lindex $counts end] != $drc} {
   error "layout-sta: the router's last count does not match $drc_file"
 }
-say "drc $drc"
+judge "drc $drc"
 
 # Hold buffers inserted by every repair step of the flow
 # A repair step either reports the buffers it inserted or that it found no
@@ -181,8 +266,19 @@ foreach corner {WC BC} {
     -digits 1 > $layout_dir/hold_$suffix.rpt
 }
 report_check_types -max_slew -max_capacitance -max_fanout -violators > $layout_dir/electrical.rpt
-close $summary
+
+# Stop on any miss once every report is written
+# The count closes the summary, so a run that stopped early has none.
 if {[file size $layout_dir/check.rpt] != 0} {
-  error "layout-sta: unclocked or unconstrained points, see $layout_dir/check.rpt"
+  lappend misses "unclocked or unconstrained points, see $layout_dir/check.rpt"
 }
-puts "layout-sta: done, summary in $layout_dir/signoff.txt"
+say "misses [llength $misses]"
+close $summary
+if {[llength $misses] > 0} {
+  foreach line $misses {
+    puts "layout-sta: miss $line"
+  }
+  puts "layout-sta: $unit is not signed off, summary in $layout_dir/signoff.txt"
+  exit 1
+}
+puts "layout-sta: $unit signed off, summary in $layout_dir/signoff.txt"

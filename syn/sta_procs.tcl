@@ -37,3 +37,43 @@ proc worst {what args} {
   }
   return $slack
 }
+
+# Late arrival at a pin of one edge of a clock used as data, in ps
+# The edge is counted from the time it leaves the clock port.
+proc edge_arrival {port edge pin corner} {
+  global sta_prefix
+  set path_ends [find_timing_paths -unconstrained -corner $corner -path_delay max \
+                   -${edge}_from $port -to $pin]
+  if {[llength $path_ends] != 1} {
+    error "$sta_prefix: no $edge path from [get_full_name $port] to [get_full_name $pin] at $corner"
+  }
+  set path [[lindex $path_ends 0] path]
+  return [expr {([$path arrival] - [[$path start_path] arrival]) * 1e12}]
+}
+
+# Late arrival of a clock at the rising clock pin of a flop, in ps
+# OpenSTA gives no arrival of one corner at a pin, so the path tags at the
+# pin are read instead. A tag begins with its index, corner, transition and
+# clock.
+proc clock_pin_arrival {clock pin corner} {
+  global sta_prefix
+  set arrivals {}
+  foreach vertex [sta::Pin_vertices $pin] {
+    if {$vertex eq "NULL"} {
+      continue
+    }
+    set iterator [$vertex path_iterator rise max]
+    while {[$iterator has_next]} {
+      set path [$iterator next]
+      if {[regexp {^\S+ (\S+) \S+ (\S+) } [$path tag] -> tag_corner tag_clock] &&
+          $tag_corner eq $corner && $tag_clock eq $clock} {
+        lappend arrivals [expr {([$path arrival] - [[$path start_path] arrival]) * 1e12}]
+      }
+    }
+    $iterator finish
+  }
+  if {[llength $arrivals] != 1} {
+    error "$sta_prefix: no single $clock arrival at [get_full_name $pin] at $corner"
+  }
+  return [lindex $arrivals 0]
+}
