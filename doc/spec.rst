@@ -38,8 +38,9 @@ Clocks and cycles
 
 ``clk`` has period T = 2.56 ns (390.625 MHz). Cycle c of ``clk`` begins at
 rising edge c. Every ``clk`` register updated at edge c holds its new value
-during cycle c. The helper clock ``hclk`` runs at ``clk`` x (1 - 2^-N), with N
-= DDMTD_LOG2N, and is derived from the same oscillator as ``clk``.
+during cycle c. Cycle 0 is the first cycle in which ``rst`` is low. The
+helper clock ``hclk`` runs at ``clk`` x (1 - 2^-N), with N = DDMTD_LOG2N, and
+is derived from the same oscillator as ``clk``.
 
 MII words and the timestamp point
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -123,6 +124,23 @@ one domain alone behaves as follows.
   they would write until it completes.
 * ``hrst``: tags stop. The core side marks every phase invalid when no
   sample arrives, as in normal operation.
+
+A frame whose SOF word arrives while the RX side of its crossing FIFOs is
+still in flush is not taken. It passes to the MAC unchanged but gives no
+record and no count. Counted in ``rx_clk`` cycles from the first cycle in
+which the reset is low, the flush lasts as follows for a reset held for L
+cycles (L >= 3):
+
+==============  ==========================================
+Reset           SOF words not taken, ``rx_clk`` cycles
+==============  ==========================================
+``rx_rst[p]``   the first max(10, 16 - L)
+``rst``         the first max(14, 20 - L) or max(15, 21 - L),
+                by the phase of ``rx_clk`` against ``clk``
+==============  ==========================================
+
+For ``rst`` the count starts at the first ``rx_clk`` cycle that begins after
+``rst`` has gone low.
 
 Every asynchronous FIFO has a reset handshake. A reset on either side resets
 both pointer sets before either side uses the FIFO again.
@@ -737,8 +755,13 @@ m = ``cnt_fall`` (phi >= 0.5) and m = ``cnt_fall`` + 1. If the phase has
 crossed the cycle boundary since the item arrived, phi is clamped to 0, which
 changes the result by less than the distance the phase moved meanwhile. A
 port without a valid phase when the item arrives gives ``coarse = 1``, phi =
-0.5 and m = ``cnt_rise``. ``coarse`` is also set when ``ph_ok`` drops before
-the merge cycle.
+0.5 and m = ``cnt_rise``. Because ``gray_rise`` changes T/32 to T/8 after the
+``clk`` edge, such a record is between 5T/8 (1.6 ns) early and 15T/32
+(1.2 ns) late against the RX edge. ``coarse`` is also set when ``ph_ok``
+drops before the merge cycle. That record keeps the fine value formed with
+the phase that the tracker had, which can be off by up to half a cycle, and
+the counter copy chosen from that phase. It is within 7T/8 (2.24 ns) of the
+RX edge.
 
 ==================  ===  =========  =======================================
 Signal              Dir  Width      Meaning
@@ -888,6 +911,8 @@ prediction uses the measured rate, the whole cycles that pass between samples
 are counted from d, so any port with d in range keeps a valid phase. ``ph_ok`` needs ``in_range``, two samples in a
 row whose residual is below 1/8 cycle, and no gap of more than two beat
 periods (the last one measured) without a sample.
+After a helper reset ``ph_ok`` returns with the fourth or fifth sample after
+the first one, which is within six beat periods of the release of ``hrst``.
 
 A stopped RX clock (no RX cycle counted in 64 core cycles) sets ``stopped``
 and clears ``in_range`` and ``ph_ok``. With the synchronizer this happens 66
@@ -896,7 +921,10 @@ first two samples after a stop. The beat period of the first one spans the
 stop, and the second one may start at an edge made by the clock starting
 again at an arbitrary point of the beat. The tracker restarts as after reset,
 so ``ph_ok`` returns only after a fresh ``fdet``, a new phase and two good
-samples, and after a window without a stop has settled the side again. The
+samples, and after a window without a stop has settled the side again. That
+takes at most two windows of 2^(N+4) cycles and 128 cycles from the first RX
+edge after the stop, because the six beats it needs, of at most 4 x 2^N
+cycles each, fit in one and a half windows. The
 Gray counter has no reset, because only the differences of its samples are
 used. Its differences enter the window sum from the third cycle after reset,
 so the first window starts with those three cycles counted.
@@ -945,6 +973,9 @@ step::
 
    L(k) = L(k-1) + T48 + trim + share + move + step
    T48  = 2 x 2^48 + MTO_T_FRAC48
+
+``MTO_T_FRAC48`` is 0x8F5C28F5C28F, 0.56 ns in units of 2^-48 ns rounded
+down.
 
 The sub-second add is split into three pipeline stages: the fraction, then the
 nanoseconds one cycle later with the carry and the wrap at 10^9, then the
@@ -1437,8 +1468,7 @@ Servo (``mto_servo``)
 ~~~~~~~~~~~~~~~~~~~~~
 
 The servo updates its loops once per epoch. The epoch timer pulses ``epoch``
-for one cycle every 2^N cycles. If the first cycle after reset is cycle 0,
-the epoch cycles are 2^N, 2 x 2^N, and so on. In the epoch cycle
+for one cycle every 2^N cycles. The epoch cycles are 2^N, 2 x 2^N, and so on. In the epoch cycle
 ``mto_regs`` applies a pending commit, so the new active bank and generation
 are seen from the next cycle.
 
