@@ -544,6 +544,8 @@ laid out. The finding below changed the SDC and the sign-off of
        with both clock arrivals in it, so it does not depend on a difference
        of separately bounded paths.
      - ``make layout UNIT=mto_ddmtd`` on commit ``dc02a19``: both sampler
-       flops on one ``hclk`` leaf buffer, a difference of 0.75 ps at the
-       slow and the fast corner. The top-level clock tree in front of the
+       flops on one ``hclk`` leaf buffer, a difference of 0.7 ps at the
+       slow corner and 0.8 ps at the fast corner (``make layout-report``).
+       A run of the same unit without the pin group and the sampler
+       placement gave 12.2 ps. The top-level clock tree in front of the
        unit is not laid out (``README.md``, Known issues).
