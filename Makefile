@@ -25,7 +25,7 @@ LONG_TESTS := $(shell cat dv/tests/long_tests.txt 2>/dev/null | grep -v '^\#' | 
 LONG_UNITS := $(shell cat dv/tests/unit_subsets.txt 2>/dev/null | grep -v '^\#' | awk '{print $$1}')
 
 .PHONY: all lint test elab unit top long clean regs synth synth-flops mutants formal formal-ci cdc \
-        cdc-all layout layout-sta layout-report pnr coverage
+        cdc-all layout layout-sta layout-report pnr coverage gate
 
 all: lint test elab
 
@@ -212,20 +212,78 @@ mutants:
 	@python3 scripts/mutants.py run $(if $(MUTANT_JOBS),--jobs $(MUTANT_JOBS)) $(MUTANT_ARGS)
 
 # Yosys synthesis for ASAP7 and OpenSTA timing, outside CI
+# SYNTH_CONFIG names another build as in dv/tests/ci_tests.txt (P1_N10_D16)
+# and puts it in a folder of its own.
+SYNTH_CONFIG ?=
+SYNTH_DIR    := $(BUILD)/synth$(if $(SYNTH_CONFIG),_$(SYNTH_CONFIG))
+SYNTH_PARAMS := $(shell echo $(SYNTH_CONFIG) | tr '_' '\n' | sed -n 's/^P\([0-9]*\)$$/MTO_NUM_PORTS=\1/p;s/^N\([0-9]*\)$$/MTO_DDMTD_LOG2N=\1/p;s/^D\([0-9]*\)$$/MTO_TS_FIFO_DEPTH=\1/p')
+
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
-	@mkdir -p $(BUILD)/synth
-	@git rev-parse --short HEAD > $(BUILD)/synth/commit.txt
-	@echo "synth: ORFS synthesis, log in $(BUILD)/synth/orfs.log"
+	@test $(words $(SYNTH_PARAMS)) -eq $(if $(SYNTH_CONFIG),3,0) || { echo "synth: SYNTH_CONFIG=$(SYNTH_CONFIG) is not of the form P1_N10_D16"; exit 1; }
+	@mkdir -p $(SYNTH_DIR)
+	@git rev-parse --short HEAD > $(SYNTH_DIR)/commit.txt
+	@echo "synth: ORFS synthesis $(SYNTH_PARAMS), log in $(SYNTH_DIR)/orfs.log"
 	@TMPDIR=/tmp TERM=xterm $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  WORK_HOME=$(abspath $(BUILD))/synth synth > $(BUILD)/synth/orfs.log 2>&1 \
-	  || { tail -30 $(BUILD)/synth/orfs.log; exit 1; }
-	@echo "synth: cells, flops and area per unit, in $(BUILD)/synth/unit_table.txt"
-	@python3 syn/unit_table.py $(BUILD)/synth/reports/asap7/mto/base/synth_stat.txt \
-	  | tee $(BUILD)/synth/unit_table.txt; test $${PIPESTATUS[0]} -eq 0
-	@echo "synth: OpenSTA, log in $(BUILD)/synth/sta.log"
-	@SYNTH_DIR=$(BUILD)/synth sta -no_splash -exit syn/sta.tcl 2>&1 | tee $(BUILD)/synth/sta.log; \
+	  WORK_HOME=$(abspath $(SYNTH_DIR)) $(SYNTH_PARAMS) synth > $(SYNTH_DIR)/orfs.log 2>&1 \
+	  || { tail -30 $(SYNTH_DIR)/orfs.log; exit 1; }
+	@echo "synth: cells, flops and area per unit, in $(SYNTH_DIR)/unit_table.txt"
+	@python3 syn/unit_table.py $(SYNTH_DIR)/reports/asap7/mto/base/synth_stat.txt \
+	  | tee $(SYNTH_DIR)/unit_table.txt; test $${PIPESTATUS[0]} -eq 0
+	@echo "synth: OpenSTA, log in $(SYNTH_DIR)/sta.log"
+	@SYNTH_DIR=$(SYNTH_DIR) sta -no_splash -exit syn/sta.tcl 2>&1 | tee $(SYNTH_DIR)/sta.log; \
 	  test $${PIPESTATUS[0]} -eq 0
+
+# Netlist of make synth SYNTH_CONFIG=$(GATE_CONFIG), outside CI: reset from X
+# in Icarus, then one top-level test in Verilator
+GATE_CONFIG  ?= P1_N10_D16
+GATE_TEST    ?= reconfig_gain
+GATE_DIR     := $(BUILD)/gate_$(GATE_CONFIG)
+GATE_NETLIST := $(BUILD)/synth_$(GATE_CONFIG)/results/asap7/mto/base/1_2_yosys.v
+STDCELL_DIR  := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_CELLS   := $(wildcard $(STDCELL_DIR)/*RVT*.v) $(STDCELL_DIR)/empty.v
+gate_value    = $(shell echo $(GATE_CONFIG) | tr '_' '\n' | sed -n 's/^$(1)\([0-9]*\)$$/\1/p')
+GATE_GFLAGS  := -GNUM_PORTS=$(call gate_value,P) -GDDMTD_LOG2N=$(call gate_value,N) \
+                -GTS_FIFO_DEPTH=$(call gate_value,D)
+
+# Rename the netlist's top so that mto_top_netlist.sv can stand in for it
+$(GATE_DIR)/netlist.v: $(GATE_NETLIST)
+	@mkdir -p $(@D)
+	@sed 's/^module mto_top(/module mto_top_netlist(/' $< > $@
+	@grep -q '^module mto_top_netlist(' $@ || { echo "gate: no module mto_top in $<"; rm -f $@; exit 1; }
+
+$(GATE_DIR)/top/sim: $(GATE_DIR)/netlist.v dv/tb/mto_top_netlist.sv $(wildcard dv/tb/*.sv dv/tb/*.svh dv/model/*.sv dv/model/*.svh)
+	@mkdir -p $(@D)
+	@echo "gate: Verilator build of tb_top on the netlist, log in $(GATE_DIR)/top.log"
+	@$(TIMED) "gate: Verilator build in" --log $(GATE_DIR)/top.log \
+	  $(VERILATOR) $(VFLAGS) -Wno-SPECIFYIGN --output-groups 32 --top-module tb_top -Mdir $(@D) \
+	  $(GATE_GFLAGS) -f dv/tb/tb.f dv/tb/mto_top_netlist.sv $(GATE_DIR)/netlist.v \
+	  $(GATE_CELLS) dv/models/fakeregfile_64x64.v -o sim \
+	  || { tail -30 $(GATE_DIR)/top.log; exit 1; }
+
+gate:
+	@test -f $(GATE_NETLIST) || { echo "gate: no $(GATE_NETLIST), run make synth SYNTH_CONFIG=$(GATE_CONFIG)"; exit 1; }
+	@for f in $(GATE_CELLS); do test -f $$f || { echo "gate: no cell models $$f, set FLOW_HOME"; exit 1; }; done
+	@line=$$(grep -h "^$(GATE_TEST) " dv/tests/ci_tests.txt); \
+	  test "$$(echo $$line | awk '{print $$2}')" = $(GATE_CONFIG) \
+	  || { echo "gate: $(GATE_TEST) is not a CI test of build $(GATE_CONFIG)"; exit 1; }
+	@mkdir -p $(GATE_DIR)
+	@echo "gate: netlist of commit $$(cat $(BUILD)/synth_$(GATE_CONFIG)/commit.txt), $(GATE_NETLIST)"
+	@echo "gate: Icarus build of tb_gate, log in $(GATE_DIR)/reset_build.log"
+	@$(TIMED) "gate: Icarus build in" --log $(GATE_DIR)/reset_build.log \
+	  iverilog -g2012 -s tb_gate -P tb_gate.NUM_PORTS=$(call gate_value,P) \
+	  -P tb_gate.DDMTD_LOG2N=$(call gate_value,N) -o $(GATE_DIR)/reset_sim \
+	  dv/tb/tb_gate.sv $(GATE_NETLIST) $(GATE_CELLS) dv/models/fakeregfile_64x64.v \
+	  || { grep -v -e '^.*: sorry: ifnone' -e ': warning:' $(GATE_DIR)/reset_build.log | tail -30; exit 1; }
+	@echo "gate: reset from X in Icarus"
+	@$(TIMED) "gate: reset from X ran in" vvp -n $(GATE_DIR)/reset_sim | tee $(GATE_DIR)/reset.log; \
+	  test $${PIPESTATUS[0]} -eq 0 && grep -q ' 0 failed' $(GATE_DIR)/reset.log
+	@$(MAKE) -s $(GATE_DIR)/top/sim
+	@args=$$(grep -h "^$(GATE_TEST) " dv/tests/ci_tests.txt | cut -d' ' -f3-); \
+	  echo "gate: $(GATE_TEST) on the netlist, $$args"; \
+	  $(TIMED) "gate: $(GATE_TEST) ran in" $(GATE_DIR)/top/sim $(RUNFLAGS) +TEST=$(GATE_TEST) $$args \
+	  | tee $(GATE_DIR)/$(GATE_TEST).log; \
+	  test $${PIPESTATUS[0]} -eq 0 && grep -q ' 0 failed' $(GATE_DIR)/$(GATE_TEST).log
 
 # Flop bits per unit from a coarse Yosys run of the default build, outside CI
 synth-flops:
