@@ -235,7 +235,8 @@ synth:
 	  test $${PIPESTATUS[0]} -eq 0
 
 # Netlist of make synth SYNTH_CONFIG=$(GATE_CONFIG), outside CI: reset from X
-# in Icarus, then one top-level test in Verilator
+# in Icarus, then one top-level test in Verilator. The test prints line by
+# line, because a netlist run takes hours and a pipe would hold its output.
 GATE_CONFIG  ?= P1_N10_D16
 GATE_TEST    ?= reconfig_gain
 GATE_DIR     := $(BUILD)/gate_$(GATE_CONFIG)
@@ -281,7 +282,7 @@ gate:
 	@$(MAKE) -s $(GATE_DIR)/top/sim
 	@args=$$(grep -h "^$(GATE_TEST) " dv/tests/ci_tests.txt | cut -d' ' -f3-); \
 	  echo "gate: $(GATE_TEST) on the netlist, $$args"; \
-	  $(TIMED) "gate: $(GATE_TEST) ran in" $(GATE_DIR)/top/sim $(RUNFLAGS) +TEST=$(GATE_TEST) $$args \
+	  $(TIMED) "gate: $(GATE_TEST) ran in" stdbuf -oL $(GATE_DIR)/top/sim $(RUNFLAGS) +TEST=$(GATE_TEST) $$args \
 	  | tee $(GATE_DIR)/$(GATE_TEST).log; \
 	  test $${PIPESTATUS[0]} -eq 0 && grep -q ' 0 failed' $(GATE_DIR)/$(GATE_TEST).log
 

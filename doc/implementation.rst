@@ -33,15 +33,16 @@ a loaded machine, about 15 of them in ABC, and the peak resident memory was
 1.5 GB in Yosys and 1.9 GB in OpenSTA. Run only one synthesis at a time on a
 shared machine.
 
-You can synthesize another build by overriding the parameters and the build
-folder, for example::
+You can synthesize another build by naming it as in
+``dv/tests/ci_tests.txt``. It is written to a folder of its own
+(``build/synth_P1_N10_D16`` here), which ``make gate`` reads::
 
-   make synth BUILD=build/synth/p1 MTO_NUM_PORTS=1 MTO_TS_FIFO_DEPTH=8
+   make synth SYNTH_CONFIG=P1_N10_D16
 
 The SDC counts the RX clocks from the ports, but ``ddmtd_log2n`` in the SDC
 must be changed by hand when ``DDMTD_LOG2N`` is not 14.
 
-Everything is written below ``build/synth``:
+Everything is written below ``build/synth`` or the folder of the build:
 
 ==========================================  ==================================
 File                                        Contents
