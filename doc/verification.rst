@@ -2942,3 +2942,69 @@ pointer with the write pointer itself (``wgray_reg``) instead of its
 synchronized copy. ``syn/cdc.sh`` on the one-port build of that copy failed
 and listed 15 registers of kind ``other`` in ``clk`` (the read pointers, the
 record and the status registers of ``mto_rxts`` fed by the empty flag).
+
+Netlist simulation
+------------------
+
+``make gate`` runs the netlist of one build in two simulators. It reads the
+netlist of ``make synth`` for the build named by ``GATE_CONFIG``
+(``P1_N10_D16`` by default, one port, N = 10 and 16-entry FIFOs), so you
+synthesize that build first::
+
+   make synth SYNTH_CONFIG=P1_N10_D16
+   make gate
+
+The netlist is ``build/synth_P1_N10_D16/results/asap7/mto/base/1_2_yosys.v``.
+It is simulated with the ASAP7 cell models of
+``$FLOW_HOME/platforms/asap7/verilog/stdcell`` (the ``*RVT*.v`` files and
+``empty.v``) and the register file model of ``dv/models``. The cells have no
+delays, so timing is left to STA. The target is not part of CI.
+
+Reset from X
+~~~~~~~~~~~~
+
+Icarus is four-state, and the sequential cell models start at X.
+``dv/tb/tb_gate.sv`` runs ``clk``, ``hclk`` and every ``rx_clk`` (20 ppm
+slow, offset per port), drives Idle on every MII input, ``link_up`` and
+``m_ffw_ready`` high and the APB4 inputs idle. It holds ``rst``, ``hrst`` and
+each ``rx_rst`` for three cycles of its own clock, the minimum of the
+interface, and releases them. It then reads ``ID`` and an unaligned address
+and runs 4,096 more core cycles (``+RUN_CYCLES``). A control output that is X
+or Z at a falling edge of its clock from its start point fails the test.
+
+==================================================  ==============  =====================================
+Output                                              Clock           Checked from
+==================================================  ==============  =====================================
+``m_tx_ctrl``, ``s_apb_pready``, ``m_ffw_valid``    ``clk``         First edge with ``rst`` high, because
+                                                                    the interface defines them in reset
+``s_apb_pslverr``, ``pps``, ``per_out``, ``irq``    ``clk``         First edge after ``rst`` is released
+``m_rx_ctrl`` of port p                             ``rx_clk[p]``   First edge with ``rx_rst[p]`` high
+==================================================  ==============  =====================================
+
+The test also requires the control outputs to be unknown before the first
+clock edge, so that a model starting at 0 cannot pass, ``ID`` to read
+0x4D545031 and the unaligned read to give ``s_apb_pslverr``. Data outputs
+(``m_*_data``, ``s_apb_prdata``, ``m_ffw_data``, ``m_tod_*``) are not
+checked. Icarus runs without ``-gspecify``, and its ``sorry: ifnone``
+messages on the sequential models can be ignored.
+
+Top-level test on the netlist
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The closed-loop testbench uses classes, queues and concurrent assertions,
+which Icarus cannot compile, so the CI test ``GATE_TEST``
+(``reconfig_gain`` by default, with the plusargs of its CI line) runs in
+Verilator. Verilator is two-state, and ``+verilator+rand+reset+2`` starts
+every flop at a random value, as in the RTL runs. The target renames the
+netlist's top to ``mto_top_netlist``, and ``dv/tb/mto_top_netlist.sv`` takes
+the place of ``mto_top``. It gives the testbench the internal nets that it
+reads (``epoch``, ``rx_rec`` and the others) from the ports of the units,
+which synthesis keeps as hierarchy. ``reconfig_gain`` locks from +20 ppm,
+changes the loop gains twice while locked, and checks every phase-locked FFW
+against the reference model and the timestamps and periodic output against
+the plant.
+
+The bound checkers and coverage modules of ``dv/checkers`` are left out.
+They bind to RTL module names, and in the netlist each unit is one flat
+module named after its instance path, so none of their assertions or covers
+run on the netlist.
