@@ -127,7 +127,8 @@ one domain alone behaves as follows.
 
 A frame whose SOF word arrives while the RX side of its crossing FIFOs is
 still in flush is not taken. It passes to the MAC unchanged but gives no
-record and no count. Counted in ``rx_clk`` cycles from the first cycle in
+record. It is counted only when its status is BAD_FCS, ABORT, RUNT or
+MALFORMED and it ends after the flush. Counted in ``rx_clk`` cycles from the first cycle in
 which the reset is low, the flush lasts as follows for a reset held for L
 cycles (L >= 3):
 
@@ -760,8 +761,8 @@ port without a valid phase when the item arrives gives ``coarse = 1``, phi =
 (1.2 ns) late against the RX edge. ``coarse`` is also set when ``ph_ok``
 drops before the merge cycle. That record keeps the fine value formed with
 the phase that the tracker had, which can be off by up to half a cycle, and
-the counter copy chosen from that phase. It is within 7T/8 (2.24 ns) of the
-RX edge.
+the counter copy chosen from that phase. It is within one cycle (2.56 ns) of
+the RX edge.
 
 ==================  ===  =========  =======================================
 Signal              Dir  Width      Meaning
@@ -912,7 +913,8 @@ are counted from d, so any port with d in range keeps a valid phase. ``ph_ok`` n
 row whose residual is below 1/8 cycle, and no gap of more than two beat
 periods (the last one measured) without a sample.
 After a helper reset ``ph_ok`` returns with the fourth or fifth sample after
-the first one, which is within six beat periods of the release of ``hrst``.
+the first one, which is within six beat periods, two deglitch windows and 64
+cycles of the release of ``hrst``.
 
 A stopped RX clock (no RX cycle counted in 64 core cycles) sets ``stopped``
 and clears ``in_range`` and ``ph_ok``. With the synchronizer this happens 66
@@ -922,9 +924,8 @@ stop, and the second one may start at an edge made by the clock starting
 again at an arbitrary point of the beat. The tracker restarts as after reset,
 so ``ph_ok`` returns only after a fresh ``fdet``, a new phase and two good
 samples, and after a window without a stop has settled the side again. That
-takes at most two windows of 2^(N+4) cycles and 128 cycles from the first RX
-edge after the stop, because the six beats it needs, of at most 4 x 2^N
-cycles each, fit in one and a half windows. The
+takes at most two windows of 2^(N+4) cycles and five beat periods from the
+first RX edge after the stop. The
 Gray counter has no reset, because only the differences of its samples are
 used. Its differences enter the window sum from the third cycle after reset,
 so the first window starts with those three cycles counted.
