@@ -117,10 +117,9 @@ First review
      - The macro count follows the record width, and layout runs at a reduced
        size.
      - Layout is run unit by unit (``make layout UNIT=<unit>``), and
-       ``make layout-report`` tabulates the runs. ``mto_ddmtd``,
-       ``mto_tod``, ``mto_regs``, ``mto_servo``, ``mto_txts`` and
-       ``mto_exch`` are signed off. ``mto_rxts`` has not completed a run, so
-       this stays open.
+       ``make layout-report`` tabulates the runs. Every unit completed a run
+       on commit ``dc02a19``, and all but ``mto_servo``, which misses setup
+       by 50.6 ps, are signed off, so this stays open.
 
 Second review
 -------------

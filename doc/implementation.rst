@@ -593,60 +593,43 @@ is 34 ps at the largest slew and load of the tables.
 Layout results
 ~~~~~~~~~~~~~~
 
-The table below is the output of ``make layout-report``. The flow ran on
-the commit in the second column. ``mto_tod`` and ``mto_regs`` were laid out
-before the TOD command ports were declared flop ports (see Port budget) and
-before the ports were renamed, so their sign-off timing was run again on the
-routed design with the constraints of commit ``3314064`` (``make layout-sta
-UNIT=<unit> RETIME=1``), which the column gives in parentheses. The rename
-was proved equivalent. Under the even split the worst path ran from
-``slew_add`` through the 64-bit remainder add into ``slew_rem`` and missed
-setup by 427.2 ps at the slow corner.
+The table below is the output of ``make layout-report``. Every unit was laid
+out on commit ``dc02a19`` with ``make layout UNIT=<unit>`` on five cores, one
+unit at a time, and timed again with the sign-off of this release (``make
+layout-sta UNIT=<unit>``). Slacks, insertion delays and the sampler skew are
+in ps.
 
 .. code-block:: text
 
-   Unit       Commit                 Cells  Flops  Area um2  Util %  Clock   Insertion  Setup WC  Setup BC  Hold WC  Hold BC  Gray min  Gray max  Hold buf  DRC  Antenna  Slew  Cap  Fanout
-   mto_ddmtd  6712ff5                13980  2532   2207.6    41.2    clk     106-216    316.5     521.4     21.2     13.9     20.3      32.8      0         0    0        0     0    0
-                                                                     hclk    58-119     110.6     94.8      67.9     32.9
-                                                                     rx_clk  53-99      32.8      178.6     79.4     12.1
-   mto_tod    c36ae99 (STA 3314064)  31012  6959   5218.4    41.9    clk     128-243    27.9      620.0     50.0     11.6     n/a       n/a       0         0    0        0     0    0
-   mto_regs   c36ae99 (STA 3314064)  28141  4053   3817.4    42.6    clk     112-212    61.3      427.2     80.0     9.6      n/a       n/a       291       0    0        0     0    0
-   mto_servo  7ce29ac                22250  3529   3279.4    41.3    clk     105-196    59.7      392.6     57.1     12.8     n/a       n/a       0         0    0        0     0    0
-   mto_txts   7ce29ac (STA d4e6d80)  24281  4320   3805.1    41.1    clk     108-202    293.7     341.0     37.4     15.6     n/a       n/a       7         0    0        0     0    0
-   mto_exch   7ce29ac                29919  6086   4768.6    42.1    clk     128-242    313.6     749.1     22.8     14.0     n/a       n/a       0         0    0        0     0    0
+   =========  =======  =====  =====  ========  ======  ======  =========  ========  ========  =======  =======  ========  ========  ============  ========  ===  ========  =======  ====  ===  ======
+   Unit       Commit   Cells  Flops  Area um2  Util %  Clock   Insertion  Setup WC  Setup BC  Hold WC  Hold BC  Gray min  Gray max  Sampler skew  Hold buf  DRC  Unrouted  Antenna  Slew  Cap  Fanout
+   =========  =======  =====  =====  ========  ======  ======  =========  ========  ========  =======  =======  ========  ========  ============  ========  ===  ========  =======  ====  ===  ======
+   mto_rxts   dc02a19  31577  6459   4886.6    41.4    clk     121-246    238.7     317.2     27.8     14.6     n/a       n/a       n/a           0         0    0         0        0     0    0
+                                                       rx_clk  106-202    667.1     941.5     49.6     32.9
+   mto_txts   dc02a19  24401  4320   3813.4    41.2    clk     107-208    239.6     317.6     41.0     14.8     n/a       n/a       n/a           119       0    0         0        0     0    0
+   mto_ddmtd  dc02a19  13984  2532   2207.5    41.2    clk     100-212    317.7     511.8     19.0     14.9     21.4      32.9      0.8           0         0    0         0        0     0    0
+                                                       hclk    58-119     127.1     110.3     66.0     34.3
+                                                       rx_clk  48-91      32.9      181.3     79.0     11.6
+   mto_tod    dc02a19  30684  6959   5190.9    41.6    clk     130-243    37.7      625.8     55.7     13.6     n/a       n/a       n/a           0         0    0         0        0     0    0
+   mto_regs   dc02a19  27864  4053   3804.3    42.5    clk     109-209    127.3     419.8     82.7     14.1     n/a       n/a       n/a           0         0    0         0        0     0    0
+   mto_servo  dc02a19  22318  3529   3292.0    41.2    clk     103-197    -50.6     382.3     55.0     12.7     n/a       n/a       n/a           0         0    0         0        0     0    0
+   mto_exch   dc02a19  29919  6086   4768.6    42.1    clk     128-242    313.6     749.1     22.8     14.0     n/a       n/a       n/a           0         0    0         0        0     0    0
+   =========  =======  =====  =====  ========  ======  ======  =========  ========  ========  =======  =======  ========  ========  ============  ========  ===  ========  =======  ====  ===  ======
 
-The six units are signed off. Slacks and insertion delays are in ps.
-``mto_ddmtd``, ``mto_tod``, ``mto_servo`` and ``mto_exch`` needed no hold
-buffer, and ``mto_txts`` needed 7. ``mto_regs`` needed
-291, inserted at clock tree synthesis, and its worst hold paths at the fast
-corner end at ``cfg_*`` outputs, whose receivers are promised one
-clock-to-Q after the reference flop's clock. An earlier
-``mto_ddmtd`` run, with the external delays referred to the ideal clock
-edge, needed 1,741 hold buffers, and an ``mto_exch`` run of that kind
-stopped in clock tree synthesis when hold repair reached its buffer limit.
-``mto_regs`` was also laid out before the TOD commands became flop ports, so
-its outputs ``m_step_*`` and ``m_pstep_*`` were timed again with the
-constraints of commit ``3314064`` against the short sender share, with the
-same worst slack. The ``mto_ddmtd`` run took 41 minutes on four cores of a
-loaded machine, ``mto_tod`` 90 minutes with about 10 GB at the peak of
-detailed route, and ``mto_regs`` 85 minutes. ``mto_servo`` took 43 minutes
-on three cores of a loaded machine with about 8 GB at the peak of detailed
-route, and its worst setup paths are the FFW and trim clamps (see Compares
-and carries in front of wide adds). ``mto_txts`` took 52 minutes with about 8.5 GB at the peak. Its first
-sign-off missed setup by 346.3 ps on the path from ``fifo_pop`` through the
-record FIFO's read count to ``cnt_inc``, which crosses the unit without a
-flop, because the pop was then timed with the even split. Timed again with
-the pops in the flop class (see Port budget) on the routed design, its worst
-setup path is that same path with 293.7 ps. ``mto_regs`` was not timed again
-after that change, and its ``rx_fifo_pop`` and ``tx_fifo_pop`` outputs come
-straight from ``rx_pop_reg`` and ``tx_pop_reg``. ``mto_exch`` took 62
-minutes with about 10.2 GB at the peak of detailed route, and needed no
-hold buffer where the run with external delays referred to the ideal clock
-edge had stopped in clock tree synthesis. ``mto_rxts`` has not completed a
-run. The channels of
-``mto_exch`` share one difference pipeline, which brings it to 29,142 cells
-after the flow's synthesis (see Size for place and route) and 29,919 after
-layout.
+Six units are signed off. ``mto_servo`` misses setup at the slow corner by
+50.6 ps, on the path from the ``commit_handover`` input into
+``setpoint_new_reg``. Its run on commit ``7ce29ac`` met setup with 59.7 ps.
+Since then the reference switch of ``mto_servo_ref`` also needs
+``servo_en``, and whether that or placement moved the path was not
+examined. ``mto_txts`` needed 119 hold buffers and
+the other units none. The runs took 8 minutes (``mto_ddmtd``) to 20 minutes
+(``mto_rxts``), with a peak of 6.7 GB (``mto_ddmtd``) to 12.3 GB
+(``mto_rxts``) in detailed route. Both sampler flops of ``mto_ddmtd`` sit
+on one ``hclk`` leaf buffer, and the sampler skew is -0.7 ps at the slow
+corner and -0.8 ps at the fast corner. A run of the same unit without the
+pin group and the sampler placement gave -12.2 ps. An earlier ``mto_ddmtd``
+run, with the external delays referred to the ideal clock edge, needed 1,741
+hold buffers.
 
 What the unit runs do not cover
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -82,8 +82,8 @@ checkers are SystemVerilog.
 | `make synth` | ORFS synthesis for ASAP7 with the units kept as hierarchy, and OpenSTA timing at both corners, outside CI; `SYNTH_CONFIG=P1_N10_D16` synthesizes that build of `dv/tests/ci_tests.txt` into `build/synth_P1_N10_D16` |
 | `make gate` | the netlist of `make synth SYNTH_CONFIG=P1_N10_D16` from X in Icarus through every reset, checking that every control output is known, then `reconfig_gain` on the same netlist in Verilator (`doc/verification.rst`, Netlist simulation), outside CI |
 | `make synth-flops` | flop bits per unit from a coarse Yosys run of the default build, outside CI |
-| `make layout UNIT=<unit>` (`make pnr`) | ORFS place and route of one unit at one port, N = 14 and depth 8, then the sign-off timing and checks, outside CI |
-| `make layout-report` | one table over every unit that was laid out, with hold buffers and clock insertion delay; `make layout-sta UNIT=<unit> RETIME=1` times a routed unit again under the constraints of the checked-out commit |
+| `make layout UNIT=<unit>` (`make pnr`) | ORFS place and route of one unit at one port, N = 14 and depth 8, then the sign-off timing and checks, which fail on any negative slack or bound, DRC, antenna, slew, capacitance or fanout violation or unrouted net, outside CI |
+| `make layout-report` | one table over every unit that was laid out, with hold buffers, clock insertion delay and the sampler skew, failing when a unit misses; `make layout-sta UNIT=<unit> RETIME=1` times a routed unit again under the constraints of the checked-out commit |
 
 `.ci/run` installs tshark and ccache if needed and checks that `make regs`
 leaves the generated register files unchanged. It then runs `make lint` and
@@ -152,14 +152,15 @@ with 68 of 68 records per port and direction.
 | Flop bits, default build | | 83,676 on commit 3baead0 (86,188 after the parse result trim and 86,716 before it) | `make synth-flops` |
 | Netlist from X in Icarus, build `P1_N10_D16` (G) | every control output 0 or 1 from its start point | passed: 190,902 cells, 35,731 flops, no macro; 0 X samples over 4,136 `clk` and 4,136 `rx_clk` cycles after resets held three cycles; Icarus build 7.6 s, run 93 s; synthesis 4.3 min wall, 0.94 GB peak | `make gate`, `make synth SYNTH_CONFIG=P1_N10_D16` |
 | `reconfig_gain` on the netlist of `P1_N10_D16` in Verilator (G) | the test's own checks | failed, see known issues; Verilator build 11.7 min wall (18 min CPU), 4.9 GB peak in Verilator | `make gate` |
-| Unit layout at one port, N = 14, depth 8 | setup and hold >= 0 at both corners, 0 DRC | `mto_ddmtd` signed off (worst setup +32.8 ps, worst hold +12.1 ps, Gray copy bounds +20.3 ps minimum and +32.8 ps maximum, 0 hold buffers, 0 DRC) on commit 6712ff5; `mto_tod` (setup +27.9 ps, hold +11.6 ps) and `mto_regs` (setup +61.3 ps, hold +9.6 ps, 291 hold buffers) signed off with 0 DRC on commit c36ae99, timed with the constraints of 3314064; `mto_servo` signed off on commit 7ce29ac (setup +59.7 ps, hold +12.8 ps, 0 hold buffers, 0 DRC); `mto_txts` laid out on commit 7ce29ac and signed off with the constraints of d4e6d80 (setup +293.7 ps, hold +15.6 ps, 7 hold buffers, 0 DRC); `mto_exch` signed off on commit 7ce29ac (setup +313.6 ps, hold +14.0 ps, 0 hold buffers, 0 DRC); `mto_rxts` has not completed a run | `make layout UNIT=<unit>`, `make layout-report` |
+| Unit layout at one port, N = 14, depth 8 | setup and hold >= 0 at both corners, 0 DRC, every net routed | all seven units laid out on commit dc02a19 and timed with this release's sign-off: `mto_rxts`, `mto_txts`, `mto_ddmtd`, `mto_tod`, `mto_regs` and `mto_exch` signed off (worst setup +32.9 ps in `mto_ddmtd`, worst hold +11.6 ps, 0 DRC, 0 unrouted nets, 0 antenna, slew, capacitance or fanout violations); `mto_servo` misses setup by 50.6 ps at the slow corner (known issues) | `make layout UNIT=<unit>`, `make layout-report` |
+| DDMTD sampler skew, `mto_ddmtd` unit layout | T/512 (5 ps) at both corners | -0.7 ps at the slow corner, -0.8 ps at the fast corner, commit dc02a19 | `make layout UNIT=mto_ddmtd`, `make layout-report` |
 | CI wall time, 8 cores | 45 min | 31 min on five cores (`taskset -c 0-4`), commit 8d9c859, empty HOME, beside a layout on the other three cores: lint and structure 0.7, crossing check and proofs side by side 2.6, tests 14.7, mutants 12.9 (49 rows), capture check 0.2; all 46 test targets, 49 mutant rows (43 killed, 5 proved equivalent, 1 waived), 9 proofs, the crossing check and 2,553 pcap frames passing | `.ci/run` |
 | CI wall time, 2 cores | 80 min | 96 min on commit ed85f52 (`taskset -c 0,1`, empty HOME), with a layout, other builds and for its last 30 min a six-core CI run on the other cores: lint and structure 0.8, proofs with the crossing check beside them 9.3, tests 50.1, mutants 35.0 (47 rows), capture check 0.2 | `taskset -c 0,1 .ci/run` |
 
 Synthesis is before placement (ideal clocks, no wire load). At this size the
 block is placed and routed unit by unit with one port and a record FIFO depth
 of 8, with a budget on every port between two units (`doc/implementation.rst`).
-`mto_ddmtd`, `mto_tod`, `mto_regs`, `mto_servo`, `mto_txts` and `mto_exch` have completed layout.
+Every unit has completed layout, and `make layout-report` gives the table in `doc/implementation.rst`.
 
 ## Known issues
 
@@ -176,7 +177,7 @@ Tests listed in `dv/tests/known_fail.txt` are expected to fail, and
 | Switchover range | An offset difference beyond about 2.1 s between the two references saturates the pending step of a switchover. Firmware steps the TOD for such differences. |
 | Not run | `top-linerate_p8_n16_d64` (from +20 ppm at P = 8, N = 16) was stopped at 11 ms of its 90 ms, because an 8-port N = 16 run simulates about 6 us per second (`top-lock_p20_2step_p8_n16_d64` took 3 h 9 min), and `top-linerate_m20_p8_n16_d64` covers the same corner from -20 ppm. |
 | Size | The last synthesis gave 453,760 cells for the default build, far above the 40,000-cell guidance for one layout run. In that build `mto_ddmtd` (48,607 cells) and `mto_regs` (40,499) are above it on their own, and each `mto_rxts` has 36,669 to 38,079 cells. At one port the flow's synthesis gave 29,142 cells for `mto_exch` (47,166 before its channels shared one difference pipeline, see `doc/implementation.rst`), 22,303 for `mto_servo` and 13,846 for `mto_ddmtd`. |
-| Layout | `mto_ddmtd`, `mto_tod`, `mto_regs`, `mto_servo`, `mto_txts` and `mto_exch` are signed off. `mto_rxts` has not completed a run. `mto_regs` was not timed again after its FIFO pop outputs joined the flop port class. The top-level glue, the wires between units and the top-level clock tree are covered only by the port budgets, and the bounds of the Gray copies and samplers do not include the top-level clock tree. |
+| Layout | Every unit was laid out at one port on commit dc02a19. `mto_servo` misses setup at the slow corner by 50.6 ps on the path from the `commit_handover` input into `setpoint_new_reg`, so `make pnr UNIT=mto_servo` and `make layout-report` fail. Its run on commit 7ce29ac met setup with 59.7 ps, and the reference switch of `mto_servo_ref` has changed since then. The cause was not examined and no second attempt was made. The top-level glue, the wires between units and the top-level clock tree are covered only by the port budgets, and the bounds of the Gray copies and samplers, the sampler skew included, do not include the top-level clock tree. |
 | `reconfig_gain` on the netlist | In `make gate` the test fails on the `P1_N10_D16` netlist. The servo never reported `ref_ok`, the port's `fdet` read 0 or ±61 ppm, and the TOD was not acquired within 1.5 ms (`FAIL TOD acquired from reported offsets within 1.5 ms` at 1,503 us). The run simulated about 0.2 us per second and was stopped at 1,505 us, after 2 h. The cause was not found, so it is not known whether it lies in the netlist or in the zero-delay, two-state simulation of the DDMTD samplers, whose flops take a clock as data. No other CI test has run on a netlist, and the bound checkers of `dv/checkers` cannot bind into one. |
 | `make synth` with the unit hierarchy | The target keeps the units as hierarchy, prints a table per unit and times the netlist through the unit boundaries. On commit 3baead0 it took 24 min of wall time on a loaded machine, with a peak resident memory of 1.5 GB in Yosys and 1.9 GB in OpenSTA. Its only failing check is still the fast-corner minimum bound of the Gray copies (-29.3 ps), which is left to hold repair. |
 | Record conservation proofs | The TX path is proved from frame end to the record FIFO, and the RX path in two parts that meet at the item and result crossings, which `async_fifo` proves on their own in `make formal`. The RX proof leaves the crossings' ready and flush free, so that a write is refused only during a flush is checked only by the simulation assertions `a_sfd_no_overflow` and `a_res_no_overflow`, and the pairing of items and results on the core side only by `unit-rxts`. |
