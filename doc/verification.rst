@@ -1600,17 +1600,17 @@ branch taken                   records of one port are at least 9 cycles apart,
 branch taken                   2^(N+6) - 1. The window lasts 2^(N+4) core
                                cycles, so the RX clock would have to run four
                                times faster than ``clk``.
-``mto_servo.v`` line 342       The default arm of the multiplier result case.
+``mto_servo.v`` line 343       The default arm of the multiplier result case.
                                The multiplier is started only in the eight
                                multiply steps, and the sequence ends at step 63,
                                long before the next epoch restarts it.
 ``mto_servo_mul.v`` line 125,  A gain shift below -32. ``mto_regs`` refuses a
 branch taken                   commit with a gain shift outside -32 to 63, so no
                                such gain reaches the multiplier.
-``mto_servo_ref.v`` line 187   ``ph_gap`` held at 15. The update that counts 8
+``mto_servo_ref.v`` line 188   ``ph_gap`` held at 15. The update that counts 8
                                enters holdover and the next update clears the
                                count, so ``ph_gap`` never passes 8.
-``mto_servo_ref.v`` line 194   ``ofs_gap`` held at 65,535. This takes 65,535 PLL
+``mto_servo_ref.v`` line 195   ``ofs_gap`` held at 65,535. This takes 65,535 PLL
                                epochs without an offset with ``EXCH_TIMEOUT`` at
                                0, which is 0.17 s at N = 10 and longer than any
                                run.

@@ -89,18 +89,19 @@ module mto_servo #(
   localparam [`MTO_ST_W-1:0] ST_PLL = `MTO_ST_PLL;
   localparam [`MTO_ST_W-1:0] ST_HOLD = `MTO_ST_HOLD;
 
-  // Update sequence, in cycles after the epoch cycle
+  // Update sequence, in cycles after the epoch cycle. The switchover is known
+  // from cycle 2, so the first product, of the phase error, starts in cycle 3.
   localparam SEQ_W = 7;
   localparam SEQ_SAMPLED = 1;
-  localparam SEQ_MUL_KI = 2;
-  localparam SEQ_MUL_KP = 6;
-  localparam SEQ_MUL_FLL = 10;
-  localparam SEQ_MUL_AL = 14;
-  localparam SEQ_MUL_TKI = 18;
-  localparam SEQ_MUL_TKP = 22;
-  // The transfer products come last. Their I_f chain still settles by cycle 53.
-  localparam SEQ_MUL_KP_OLD = 26;
-  localparam SEQ_MUL_KP_NEW = 30;
+  localparam SEQ_MUL_KI = 3;
+  localparam SEQ_MUL_KP = 7;
+  localparam SEQ_MUL_FLL = 11;
+  localparam SEQ_MUL_AL = 15;
+  localparam SEQ_MUL_TKI = 19;
+  localparam SEQ_MUL_TKP = 23;
+  // The transfer products come last. Their I_f chain still settles by cycle 54.
+  localparam SEQ_MUL_KP_OLD = 27;
+  localparam SEQ_MUL_KP_NEW = 31;
   localparam MUL_LAT = 8;
   localparam SEQ_COMMIT = 63;
 

@@ -143,10 +143,11 @@ module mto_servo_ref #(
     end
   end
 
-  // Judge the new port from the cycle after the epoch on a switchover. A commit
-  // that clears servo_en is no switchover and keeps the old port for its update.
+  // Judge the new port from cycle E + 2 on a switchover, from the registered
+  // commit_handover. A commit that clears servo_en is no switchover and keeps
+  // the old port for its update.
 
-  wire switch_now = cfg_servo_en && pll_mode && (handover_reg || commit_handover);
+  wire switch_now = cfg_servo_en && pll_mode && handover_reg;
   wire [PORT_W-1:0] judge_port = switch_now ? ref_port : smp_port_reg;
 
   assign smp_ph        = smp_ph_reg[PH_W*smp_port_reg+:PH_W];
