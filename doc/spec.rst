@@ -128,7 +128,9 @@ one domain alone behaves as follows.
 A frame whose SOF word arrives while the RX side of its crossing FIFOs is
 still in flush is not taken. It passes to the MAC unchanged but gives no
 record. It is counted only when its status is BAD_FCS, ABORT, RUNT or
-MALFORMED and it ends after the flush. Counted in ``rx_clk`` cycles from the first cycle in
+MALFORMED and its end arrives no earlier than four cycles before the flush
+ends, because the status of such a frame reaches the crossing after the
+flush. Counted in ``rx_clk`` cycles from the first cycle in
 which the reset is low, the flush lasts as follows for a reset held for L
 cycles (L >= 3):
 
@@ -897,24 +899,38 @@ wrapped to half a cycle. Because the crossing delay is known to within half a
 core cycle, the attribution leaves an error below \|d\| x T / 2, which is
 1.3 ps at N = 10 and 0.1 ps at N = 14 at the edge of the range.
 
-After reset, a stop, a helper reset, a gap or a residual of 1/8 cycle or
-more, samples set the phase outright. The core side sees a helper reset by the
-first sample after it, which carries no beat period. The next ``fdet`` seeds
-the rate (rate = -d), the sample after it sets the phase once more, and from
-then on phase and rate are corrected by alpha = 2^-2 and beta = 2^-(N+4) of
-the residual. Until two samples in a row have had a small residual, every
-``fdet`` re-seeds the rate. A seed that moves the rate by 2^-(N+6) or more
-also makes the next sample set the phase again, because the phase last set
-outright was rolled forward from its edge with the old rate. Over the age of
-a sample, which at N = 16 is about the deglitch window, that error could pass
-the residual test and then disturb the rate through beta. Because the
-prediction uses the measured rate, the whole cycles that pass between samples
-are counted from d, so any port with d in range keeps a valid phase. ``ph_ok`` needs ``in_range``, two samples in a
+After reset, a stop, a gap or a residual of 1/8 cycle or more, samples set
+the phase outright. The next ``fdet`` seeds the rate (rate = -d), the sample
+after it sets the phase once more, and from then on phase and rate are
+corrected by alpha = 2^-2 and beta = 2^-(N+4) of the residual. Until two
+samples in a row have had a small residual, every ``fdet`` re-seeds the rate.
+A seed that moves the rate by 2^-(N+6) or more also makes the next sample set
+the phase again, because the phase last set outright was rolled forward from
+its edge with the old rate. Over the age of a sample, which at N = 16 is
+about the deglitch window, that error could pass the residual test and then
+disturb the rate through beta. ``ph_ok`` needs ``in_range``, two samples in a
 row whose residual is below 1/8 cycle, and no gap of more than two beat
 periods (the last one measured) without a sample.
-After a helper reset ``ph_ok`` returns with the fourth or fifth sample after
-the first one, which is within six beat periods, two deglitch windows and 64
-cycles of the release of ``hrst``.
+
+The whole cycles that pass between samples are counted from the rate, so a
+rate that is a whole number of cycles per beat off gives small residuals.
+Every ``fdet`` that comes while ``ph_ok`` is set is therefore compared with
+the rate. When two in a row find the rate 2^-(N+5) or more off on the same
+side, the second one seeds the rate again, clears ``ph_ok`` and makes the
+next sample set the phase outright, and ``ph_ok`` returns with the third
+sample after it. A single far value is ignored, because a phase step of the
+RX clock changes the beat period of one beat. Every d in range is at least
+2^-N / 4 from such an alias, and beat values are good to about 0.01 x 2^-N,
+so the test catches every alias and leaves a steady port alone.
+
+A helper reset restarts the tracker as after reset when the port's first beat
+edge after it comes after that of ``clk``. The core side sees the reset by the
+first sample after it, which carries no beat period. When the port's edge
+comes first, it gives no sample, the next sample carries a beat period, and
+``ph_ok`` stays set with the phase unchanged, because both tags count from
+the same restarted helper counter. When ``ph_ok`` drops, it returns with the
+fourth or fifth sample after the first one, which is within six beat periods,
+two deglitch windows and 64 cycles of the release of ``hrst``.
 
 A stopped RX clock (no RX cycle counted in 64 core cycles) sets ``stopped``
 and clears ``in_range`` and ``ph_ok``. With the synchronizer this happens 66

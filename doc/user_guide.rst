@@ -91,11 +91,12 @@ Reset          While it is asserted                 After it
                crossings. Timestamps of frames in   already in its RX FIFO
                flight are discarded without being   stay.
                counted.
-``hrst``       DDMTD tags stop, and every port      Phases are valid again
-               loses its valid phase as it would    after a new frequency
-               with no samples.                     estimate and two good
-                                                    samples. ``DGL_WIN`` is
-                                                    sent again on its own.
+``hrst``       DDMTD tags stop. A port loses its    A lost phase is valid
+               valid phase unless its first beat    again after a new
+               edge after the release comes before  frequency estimate and
+               that of ``clk``, in which case the   two good samples.
+               phase stays valid and unchanged.     ``DGL_WIN`` is sent again
+                                                    on its own.
 =============  ===================================  ==========================
 
 After ``rst`` the current TOD on ``m_tod_*`` is zero up to cycle 14 and then

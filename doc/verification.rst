@@ -2010,7 +2010,7 @@ M03    ``mto_rxts.v`` 665              Killed by the ``RX_GENERAL`` count
 M04    ``mto_exch_diff.v`` 165         Killed by the ``tb_exch`` case that
                                        leaves a three-cycle reset with every
                                        field at its reset value
-M06    ``mto_ddmtd_tracker.v`` 200     Equivalent, proved with PDR
+M06    ``mto_ddmtd_tracker.v`` 221     Equivalent, proved with PDR
 M12    ``mto_exch_diff.v`` 54          Gone (the line left the difference
                                        pipeline)
 M15    ``mto_tod_pulse.v`` 54          Equivalent, proved with PDR
@@ -2020,7 +2020,7 @@ M19    ``mto_exch_gate.v`` 253         Gone (the line left the gate)
 M27    ``mto_servo.v`` 618             Waived, see the table
 M29    ``mto_ram_1r1w.v`` 65           Equivalent, proved with SAT for the
                                        123-bit, 64-entry record FIFO
-M37    ``mto_ddmtd_tracker.v`` 188     Killed by the ``tb_ddmtd`` helper
+M37    ``mto_ddmtd_tracker.v`` 209     Killed by the ``tb_ddmtd`` helper
                                        reset case of the short subset
 =====  ==============================  =======================================
 

@@ -149,6 +149,27 @@ module mto_ddmtd_tracker #(
       |seed_gap[RATE_W-2:RATE_W+2-LOG2N];
   reg seed_jump_reg;
 
+  // Seed again when two fdet values in a row find the rate 2^-(N+5) or more
+  // off on the same side. Such a rate has missed a frequency step, perhaps by
+  // whole cycles per beat, which the wrapped residual cannot show. A single
+  // far value is left alone, because a phase step of the RX clock moves the
+  // beat period of one beat.
+  wire fdet_far = seed_gap[RATE_W-1] ? !(&seed_gap[RATE_W-2:RATE_W+3-LOG2N]) :
+      |seed_gap[RATE_W-2:RATE_W+3-LOG2N];
+  reg far_reg;
+  reg far_side_reg;
+  wire far_again = fdet_far && far_reg && (far_side_reg == seed_gap[RATE_W-1]);
+
+  always @(posedge clk) begin
+    if (rst || restart) begin
+      far_reg      <= 1'b0;
+      far_side_reg <= 1'b0;
+    end else if (s_fdet_valid) begin
+      far_reg      <= fdet_far;
+      far_side_reg <= seed_gap[RATE_W-1];
+    end
+  end
+
   // Supervise the gap between samples
   reg [PER_W-1:0] gap_reg;
   reg [PER_W-1:0] gap_limit_reg;
@@ -203,10 +224,10 @@ module mto_ddmtd_tracker #(
           rate_next = seed_reg;
         end
       end
-    end else if (s_fdet_valid && good_reg != GOOD_SAMPLES) begin
+    end else if (s_fdet_valid && (good_reg != GOOD_SAMPLES || far_again)) begin
       rate_next   = seed_new;
       seeded_next = 1'b1;
-      if (!seeded_reg) begin
+      if (!seeded_reg || good_reg == GOOD_SAMPLES) begin
         acq_next  = 1'b1;
         good_next = 2'd0;
       end

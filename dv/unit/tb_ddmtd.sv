@@ -1163,6 +1163,10 @@ module tb_ddmtd;
     set_lane(CL_LANE, 0.0);
     set_phase(CL_LANE, CL_HIGH);
     $display("[%0d] clamp: lane 1 at d = 0 and phase %0.3f without jitter", cyc, CL_HIGH);
+
+    // Give the tracker time to see the change of d, which drops ph_ok within
+    // three beats, before waiting for ph_ok
+    wait_cycle(cyc + 6 * BEAT10);
     limit = cyc + 40_000;
     while (!ph_ok_l[CL_LANE] && cyc < limit) @(posedge clk);
     clamp_settle(CL_HIGH);
@@ -1221,11 +1225,12 @@ module tb_ddmtd;
 
   // Lane 0 at -3000 ppm lies beyond the count range of the detector, since
   // (S - 2^14) x 2^26 is about -3.3e9 at N = 10. Every count value must then
-  // be the saturated 0x8000_0000.
+  // be the saturated 0x8000_0000. Wait two windows first, because the window
+  // cut by the change may keep the old side until the verdict after it.
   task automatic fdet_floor();
     fd_from[SAT_LANE] = longint'(1) << 62;
     set_lane(SAT_LANE, -3000.0e-6);
-    wait_cycle(cyc + 20_000);
+    wait_cycle(cyc + 2 * 16_384 + 200);
     sat_watch = 1'b1;
     wait_cycle(cyc + 3 * 16_384);
     sat_watch = 1'b0;
