@@ -198,9 +198,9 @@ class Port:
 # Tracker
 
 class Tracker:
-    def __init__(self, n_log2, port, mend):
+    def __init__(self, n_log2, port, check):
         self.n = n_log2
-        self.mend = mend
+        self.check = check
         cases = port.count
         t0 = np.zeros(cases, np.int64)
         self.t = t0
@@ -211,10 +211,12 @@ class Tracker:
         self.good = np.full(cases, 2, np.int8)
         self.seed = self.rate.copy()
         self.band = np.ones(cases, bool)
-        self.mend_hits = np.zeros(cases, np.int64)
+        self.check_hits = np.zeros(cases, np.int64)
         self.residual_hits = np.zeros(cases, np.int64)
         self.jump_hits = np.zeros(cases, np.int64)
         self.gap_hits = np.zeros(cases, np.int64)
+        self.far_prev = np.zeros(cases, bool)
+        self.side_prev = np.zeros(cases, bool)
 
     def ok(self):
         return (self.good == 2) & self.band
@@ -257,10 +259,16 @@ class Tracker:
         off = (gap >= 1 << (43 - n)) | (gap < -(1 << (43 - n)))
         jump_far = (gap >= 1 << (42 - n)) | (gap < -(1 << (42 - n)))
         tracked = self.good == 2
-        take = valid & (~tracked | (off if self.mend else False))
+
+        # Seed again on two far values in a row on the same side
+        side = gap < 0
+        again = off & self.far_prev & (side == self.side_prev)
+        self.far_prev = np.where(valid, off, self.far_prev)
+        self.side_prev = np.where(valid, side, self.side_prev)
+        take = valid & (~tracked | (again if self.check else False))
         jump = valid & ~tracked & self.seeded & jump_far
         restart = take & (~self.seeded | tracked)
-        self.mend_hits += take & tracked
+        self.check_hits += take & tracked
         self.jump_hits += jump
 
         self.ph = np.where(valid, (ph_f + self.rate) & PH_MASK, self.ph)
@@ -326,7 +334,7 @@ def run(port, tracker):
         segment(3 * k + 2, np.where(lost, np.maximum(lost_at[:, k], tracker.t), tracker.t))
         tracker.gap(lost)
     return dict(t0=t0, t1=t1, e0=e0, slope=slope, peak=peak, ok=ok, gap=gaps,
-                rate=tracker.rate, ok_end=tracker.ok(), mend_hits=tracker.mend_hits,
+                rate=tracker.rate, ok_end=tracker.ok(), check_hits=tracker.check_hits,
                 residual_hits=tracker.residual_hits, jump_hits=tracker.jump_hits,
                 gap_hits=tracker.gap_hits)
 
@@ -392,12 +400,12 @@ def figures(n_log2, port, seg, t_last, t_first):
                 settle50=settle["50"], alias=alias, rate_err=rate_err, was_ok=was_ok,
                 has_drop=has_drop, drop=(t_drop - t_first) / beat,
                 has_back=has_back, back=(t_back - t_first) / beat,
-                ok_end=seg["ok_end"], beat=beat, profile=profile, onex_end=1 + d_end / unit, mend_hits=seg["mend_hits"],
+                ok_end=seg["ok_end"], beat=beat, profile=profile, onex_end=1 + d_end / unit, check_hits=seg["check_hits"],
                 residual_hits=seg["residual_hits"], jump_hits=seg["jump_hits"],
                 gap_hits=seg["gap_hits"])
 
 
-def simulate(n_log2, win, cases, rng, table, mend=True, chunk=4000):
+def simulate(n_log2, win, cases, rng, table, check=True, chunk=4000):
     d0, beat0, step_time, step_dd = cases
     beats = PRE_BEATS + 1 + POST_BEATS
     parts = []
@@ -405,7 +413,7 @@ def simulate(n_log2, win, cases, rng, table, mend=True, chunk=4000):
         stop = min(d0.size, start + chunk)
         port = Port(n_log2, win, d0[start:stop], beat0[start:stop], step_time[start:stop],
                     step_dd[start:stop], beats, rng, table)
-        seg = run(port, Tracker(n_log2, port, mend))
+        seg = run(port, Tracker(n_log2, port, check))
         st = step_time[start:stop]
         t_last = np.where(np.isfinite(st), st, -np.inf).max(axis=1)
         parts.append(figures(n_log2, port, seg, t_last, st[:, 0]))
@@ -503,7 +511,7 @@ def steady_gap(n_log2, win, table, replicas, beats, rng):
     lost = (~seg["ok"][:, 40:]).any(axis=1)
     error = seg["e0"][:, 80:]
     rms = np.sqrt((error ** 2).mean(axis=1))
-    return onex, gap, lost, rms, seg["mend_hits"]
+    return onex, gap, lost, rms, seg["check_hits"]
 
 
 def tail(mean, sigma, bound):
@@ -532,7 +540,7 @@ def model_n(n_log2, args, rng):
     tags, spreads, rearms = tag_table(n_log2, win, sigma_c, 256 // scale, rng)
     table = (tags, spreads) if args.jitter > 0 else None
 
-    # Sweep single and multiple steps with the mend
+    # Sweep single and multiple steps with the fdet check
     onex_after = np.linspace(0.27, 1.98, 36 // scale)
     grid_dd = np.linspace(-STEP_MAX, STEP_MAX, 25 // scale)
     oa, dd = np.meshgrid(onex_after, grid_dd, indexing="ij")
@@ -552,23 +560,23 @@ def model_n(n_log2, args, rng):
     cases = join(single, multi)
     log("  %d step cases (%d single, %d with two or three steps) ..."
         % (cases[0].size, single[0].size, multi[0].size))
-    big = simulate(n_log2, win, cases, rng, table, mend=True)
+    big = simulate(n_log2, win, cases, rng, table, check=True)
     ok_before = big["was_ok"]
 
     # Spread up to four steps over four beats
     log("  steps over several beats ...")
     spread = simulate(n_log2, win, multi_cases(n_log2, 2000 // scale, rng, spread=4.0, most=4),
-                      rng, table, mend=True)
+                      rng, table, check=True)
 
-    # Repeat the single steps without the mend
-    log("  same single steps without the mend ...")
-    old = simulate(n_log2, win, single, rng, table, mend=False)
+    # Repeat the single steps without the fdet check
+    log("  same single steps without the fdet check ...")
+    old = simulate(n_log2, win, single, rng, table, check=False)
 
     # Sweep small steps
     small_dd = np.concatenate([s * np.array([0.25, 0.5, 0.75, 0.95]) * threshold for s in (1, -1)])
     oa2, dd2 = np.meshgrid(np.linspace(0.27, 1.98, 24 // scale), small_dd, indexing="ij")
     small = simulate(n_log2, win, single_cases(n_log2, oa2.ravel(), dd2.ravel(), spots, rng),
-                     rng, table, mend=True)
+                     rng, table, check=True)
     log("  %d small step cases ..." % small["beat"].size)
 
     # Time ph_ok drop and return against step size
@@ -577,7 +585,7 @@ def model_n(n_log2, args, rng):
     for size in sizes:
         oa3, dd3 = np.meshgrid(np.linspace(0.27, 1.98, 24 // scale), np.array([size, -size]), indexing="ij")
         res = simulate(n_log2, win, single_cases(n_log2, oa3.ravel(), dd3.ravel(), spots, rng),
-                       rng, table, mend=True)
+                       rng, table, check=True)
         drop_rows.append((size, res))
     log("  drop and return cases done ...")
 
@@ -603,37 +611,37 @@ def model_n(n_log2, args, rng):
     log("N = %d model figures (T = 2.56 ns, DGL_WIN = %d, beats B after the last step)" % (n_log2, win))
     row("step cases with ph_ok set before the step", "%d of %d%s" % (ok_before.sum(), ok_before.size, "".join(
         " (1 + d x 2^N = %.3f)" % v for v in (big["onex_end"] - cases[3].sum(axis=1) / unit)[~ok_before][:4])))
-    row("with the mend: ph_ok set on a whole-cycle rate alias", "%d cases" % big["alias"].sum())
-    row("with the mend: worst rate error, ph_ok set, > 4 B", "%.4f x 2^-N" % big["rate_err"].max())
-    row("with the mend: worst error, ph_ok set, any time", "%.0f ps" % ps(big["worst_any"].max()))
+    row("with the fdet check: ph_ok set on a whole-cycle rate alias", "%d cases" % big["alias"].sum())
+    row("with the fdet check: worst rate error, ph_ok set, > 4 B", "%.4f x 2^-N" % big["rate_err"].max())
+    row("with the fdet check: worst error, ph_ok set, any time", "%.0f ps" % ps(big["worst_any"].max()))
     prof = big["profile"].max(axis=0)
-    row("with the mend: worst error, ph_ok set, by time after step",
+    row("with the fdet check: worst error, ph_ok set, by time after step",
         " ".join("%g-%gB:%.0f" % (BINS[b], BINS[b + 1], ps(prof[b])) for b in range(prof.size)))
-    hit = big["mend_hits"] > 0
+    hit = big["check_hits"] > 0
     res_first = (big["residual_hits"] > 0) & ~hit
-    row("with the mend: dropped by the mend / by a residual only", "%d / %d cases" % (hit.sum(), res_first.sum()))
-    row("with the mend: ph_ok dropped by the gap supervision", "%d cases" % (big["gap_hits"] > 0).sum())
-    row("with the mend: phase set again by a far seed (seed jump)", "%d cases" % (big["jump_hits"] > 0).sum())
+    row("with the fdet check: dropped by the fdet check / by a residual only", "%d / %d cases" % (hit.sum(), res_first.sum()))
+    row("with the fdet check: ph_ok dropped by the gap supervision", "%d cases" % (big["gap_hits"] > 0).sum())
+    row("with the fdet check: phase set again by a far seed (seed jump)", "%d cases" % (big["jump_hits"] > 0).sum())
     keep = ~big["has_drop"]
     if keep.any():
-        row("with the mend: worst error > 2 B where ph_ok never dropped", "%.0f ps in %d cases"
+        row("with the fdet check: worst error > 2 B where ph_ok never dropped", "%.0f ps in %d cases"
             % (ps(big["worst_late"][keep].max()), keep.sum()))
-    row("with the mend: worst error, ph_ok set, > 2 B", "%.0f ps" % ps(big["worst_late"].max()))
-    row("with the mend: stays within 200 ps after", "%.1f B" % big["settle200"].max())
-    row("with the mend: stays within 50 ps after", "%.1f B" % big["settle50"].max())
+    row("with the fdet check: worst error, ph_ok set, > 2 B", "%.0f ps" % ps(big["worst_late"].max()))
+    row("with the fdet check: stays within 200 ps after", "%.1f B" % big["settle200"].max())
+    row("with the fdet check: stays within 50 ps after", "%.1f B" % big["settle50"].max())
     clear = ~big["ok_end"]
-    row("with the mend: ph_ok clear at the end of the run", "%d cases%s" % (clear.sum(), "".join(
+    row("with the fdet check: ph_ok clear at the end of the run", "%d cases%s" % (clear.sum(), "".join(
         " (1 + d x 2^N = %.3f)" % v for v in big["onex_end"][clear][:4])))
     row("steps spread over four beats: alias cases, worst > 2 B", "%d of %d, %.0f ps"
         % (spread["alias"].sum(), spread["alias"].size, ps(spread["worst_late"].max())))
     row("steps spread over four beats: within 200 ps / 50 ps after", "%.1f B / %.1f B"
         % (spread["settle200"].max(), spread["settle50"].max()))
-    row("without the mend: ph_ok set on a whole-cycle rate alias", "%d of %d single steps"
+    row("without the fdet check: ph_ok set on a whole-cycle rate alias", "%d of %d single steps"
         % (old["alias"].sum(), old["alias"].size))
-    row("without the mend: worst error, ph_ok set, > 2 B", "%.0f ps" % ps(old["worst_late"].max()))
-    row("small steps: ph_ok dropped (by the mend, by a residual)", "%d of %d (%d, %d)"
-        % (small["has_drop"].sum(), small["has_drop"].size, (small["mend_hits"] > 0).sum(),
-           ((small["residual_hits"] > 0) & (small["mend_hits"] == 0)).sum()))
+    row("without the fdet check: worst error, ph_ok set, > 2 B", "%.0f ps" % ps(old["worst_late"].max()))
+    row("small steps: ph_ok dropped (by the fdet check, by a residual)", "%d of %d (%d, %d)"
+        % (small["has_drop"].sum(), small["has_drop"].size, (small["check_hits"] > 0).sum(),
+           ((small["residual_hits"] > 0) & (small["check_hits"] == 0)).sum()))
     prof = small["profile"].max(axis=0)
     row("small steps: worst error, ph_ok set, by time after step",
         " ".join("%g-%gB:%.0f" % (BINS[b], BINS[b + 1], ps(prof[b])) for b in range(prof.size)))
@@ -659,10 +667,10 @@ def model_n(n_log2, args, rng):
     row("steady |rate + fdet|, worst sigma / max seen", "%.4f / %.4f x 2^-N"
         % (gap_sigma.max(), np.abs(gap).max()))
     row("threshold over worst steady sigma", "%.1f" % (threshold / gap_sigma.max()))
-    row("false re-seed per beat (Gaussian tail), worst d", "%.1e at 1 + d x 2^N = %.2f"
+    row("far value per beat (Gaussian tail), worst d", "%.1e at 1 + d x 2^N = %.2f"
         % (worst_p, worst_at))
-    row("mean time between false re-seeds at that d", "%.1e s" % worst_time)
-    row("steady ports that lost ph_ok, re-seeds by the mend", "%d of %d, %d" % (lost.sum(), lost.size, steady_hits.sum()))
+    row("mean time between far values at that d", "%.1e s" % worst_time)
+    row("steady ports that lost ph_ok, re-seeds by the fdet check", "%d of %d, %d" % (lost.sum(), lost.size, steady_hits.sum()))
     row("steady tracked phase error rms, range over d", "%.1f-%.1f ps" % (ps(rms.min()), ps(rms.max())))
     row("deglitcher re-armed within an edge (table, noise pairs)", "%d, %d" % (rearms, mc_rearm))
     log("  (%.0f s of CPU for N = %d)" % (time.process_time() - started, n_log2))
@@ -686,17 +694,17 @@ def bug_case(args, rng):
     cases = (d0, beat0, (edge + offsets)[:, None], np.full((count, 1), d_after - d_before))
     log("Core clock step of 7.129 ppm at N = 16, d -0.977 to -8.106 ppm, 200-1500 cycles after a beat edge")
     beat = 1.0 / (unit + d_after)
-    for mend in (False, True):
-        res = simulate(n_log2, win, cases, rng, table, mend=mend)
-        name = "with" if mend else "without"
-        row("%s mend: ph_ok set on a whole-cycle rate alias" % name, "%d of %d"
+    for check in (False, True):
+        res = simulate(n_log2, win, cases, rng, table, check=check)
+        name = "with" if check else "without"
+        row("%s fdet check: ph_ok set on a whole-cycle rate alias" % name, "%d of %d"
             % (res["alias"].sum(), count))
-        row("%s mend: ph_ok dropped by the gap supervision" % name, "%d of %d"
+        row("%s fdet check: ph_ok dropped by the gap supervision" % name, "%d of %d"
             % ((res["gap_hits"] > 0).sum(), count))
-        row("%s mend: rate error, ph_ok set, > 4 B" % name,
+        row("%s fdet check: rate error, ph_ok set, > 4 B" % name,
             "%.3f-%.3f cycles per beat" % ((res["rate_err"] * unit * beat).min(),
                                             (res["rate_err"] * unit * beat).max()))
-        row("%s mend: worst error, ph_ok set, > 2 B" % name,
+        row("%s fdet check: worst error, ph_ok set, > 2 B" % name,
             "%.0f ps" % ps(res["worst_late"].max()))
     log("")
 
