@@ -126,6 +126,11 @@ top-config-%:
 # runs as a subset, and the crossing check of every shipped build
 long: $(addprefix top-,$(LONG_TESTS)) $(addprefix unit-,$(LONG_UNITS)) cdc-all
 
+# Tracker model of frequency steps, outside CI
+.PHONY: ddmtd-model
+ddmtd-model:
+	@python3 scripts/ddmtd_step_model.py
+
 test:
 	@bash dv/run_tests.sh
 

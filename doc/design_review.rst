@@ -117,9 +117,9 @@ First review
      - The macro count follows the record width, and layout runs at a reduced
        size.
      - Layout is run unit by unit (``make layout UNIT=<unit>``), and
-       ``make layout-report`` tabulates the runs. Every unit completed a run
-       on commit ``dc02a19``, and all but ``mto_servo``, which misses setup
-       by 50.6 ps, are signed off, so this stays open.
+       ``make layout-report`` tabulates the runs. Every unit is signed off,
+       ``mto_ddmtd`` and ``mto_servo`` on the commits of their last RTL
+       changes and the other five on commit ``dc02a19``.
 
 Second review
 -------------
@@ -542,9 +542,47 @@ laid out. The finding below changed the SDC and the sign-off of
        is one timing path from the ``clk`` flop to the RX synchronizer flop
        with both clock arrivals in it, so it does not depend on a difference
        of separately bounded paths.
-     - ``make layout UNIT=mto_ddmtd`` on commit ``dc02a19``: both sampler
-       flops on one ``hclk`` leaf buffer, a difference of 0.7 ps at the
-       slow corner and 0.8 ps at the fast corner (``make layout-report``).
+     - ``make layout UNIT=mto_ddmtd`` on commit ``9753a06``: both sampler
+       flops on one ``hclk`` leaf buffer, a difference of 0.8 ps at both
+       corners (``make layout-report``).
        A run of the same unit without the pin group and the sampler
        placement gave 12.2 ps. The top-level clock tree in front of the
        unit is not laid out (``README.md``, Known issues).
+
+Tracker after a frequency step
+------------------------------
+
+A closed-loop run with a frequency step while the phase was valid showed the
+finding below. It changed ``mto_ddmtd_tracker`` and the DDMTD and phase part
+of the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D1
+     - At N = 16 a port runs 0.977 ppm slow with a valid phase. 200 to
+       1,500 cycles after one of its beat edges, ``clk`` and ``hclk`` step
+       up together by 7.129 ppm, as at an FFW step of the FLL, so d becomes
+       -8.106 ppm and the step times the new beat period is 1.003 cycles.
+       The tracker counts the whole cycles between samples from its own
+       rate, which is now one cycle per beat off, and the residual wrapped
+       to half a cycle stays small. Once ``ph_ok`` was set, new ``fdet``
+       values were ignored, so ``ph_ok`` stayed set for the next 18 beat
+       periods while the records ran a sawtooth error of up to 1.6 ns.
+     - major
+     - Every ``fdet`` that comes while ``ph_ok`` is set is compared with
+       the rate. Two in a row that find it 2^-(N+5) or more off on the
+       same side seed the rate again, clear ``ph_ok`` and make the next
+       sample set the phase. Every d in range is at least 2^-N / 4 from an
+       alias. A single far value is ignored, because an RX phase step moves
+       one beat period, and ``unit-ddmtd`` steps the phase by 0.1 cycle and
+       expects ``ph_ok`` to stay set.
+     - ``unit-ddmtd_step``, which fails on the tracker without the check,
+       and ``make ddmtd-model`` over every d in range and step time at
+       N = 10, 14 and 16.

@@ -593,11 +593,10 @@ is 34 ps at the largest slew and load of the tables.
 Layout results
 ~~~~~~~~~~~~~~
 
-The table below is the output of ``make layout-report``. Every unit was laid
-out on commit ``dc02a19`` with ``make layout UNIT=<unit>`` on five cores, one
-unit at a time, and timed again with the sign-off of this release (``make
-layout-sta UNIT=<unit>``). Slacks, insertion delays and the sampler skew are
-in ps.
+The table below is the output of ``make layout-report`` over the runs of the
+commits it names, made with ``make layout UNIT=<unit>`` one unit at a time and
+timed with the sign-off of this release (``make layout-sta UNIT=<unit>``).
+Slacks, insertion delays and the sampler skew are in ps.
 
 .. code-block:: text
 
@@ -607,26 +606,28 @@ in ps.
    mto_rxts   dc02a19  31577  6459   4886.6    41.4    clk     121-246    238.7     317.2     27.8     14.6     n/a       n/a       n/a           0         0    0         0        0     0    0
                                                        rx_clk  106-202    667.1     941.5     49.6     32.9
    mto_txts   dc02a19  24401  4320   3813.4    41.2    clk     107-208    239.6     317.6     41.0     14.8     n/a       n/a       n/a           119       0    0         0        0     0    0
-   mto_ddmtd  dc02a19  13984  2532   2207.5    41.2    clk     100-212    317.7     511.8     19.0     14.9     21.4      32.9      0.8           0         0    0         0        0     0    0
-                                                       hclk    58-119     127.1     110.3     66.0     34.3
-                                                       rx_clk  48-91      32.9      181.3     79.0     11.6
+   mto_ddmtd  9753a06  13912  2534   2202.5    41.4    clk     96-210     384.5     536.8     19.5     14.5     7.6       40.7      0.8           6         0    0         0        0     0    0
+                                                       hclk    58-119     132.6     116.0     65.1     33.5
+                                                       rx_clk  51-98      40.7      183.5     76.3     7.6
    mto_tod    dc02a19  30684  6959   5190.9    41.6    clk     130-243    37.7      625.8     55.7     13.6     n/a       n/a       n/a           0         0    0         0        0     0    0
    mto_regs   dc02a19  27864  4053   3804.3    42.5    clk     109-209    127.3     419.8     82.7     14.1     n/a       n/a       n/a           0         0    0         0        0     0    0
-   mto_servo  dc02a19  22318  3529   3292.0    41.2    clk     103-197    -50.6     382.3     55.0     12.7     n/a       n/a       n/a           0         0    0         0        0     0    0
+   mto_servo  ff1ccc7  22434  3529   3305.0    41.1    clk     105-199    57.6      388.8     52.2     12.7     n/a       n/a       n/a           0         0    0         0        0     0    0
    mto_exch   dc02a19  29919  6086   4768.6    42.1    clk     128-242    313.6     749.1     22.8     14.0     n/a       n/a       n/a           0         0    0         0        0     0    0
    =========  =======  =====  =====  ========  ======  ======  =========  ========  ========  =======  =======  ========  ========  ============  ========  ===  ========  =======  ====  ===  ======
 
-Six units are signed off. ``mto_servo`` misses setup at the slow corner by
-50.6 ps, on the path from the ``commit_handover`` input into
-``setpoint_new_reg``. Its run on commit ``7ce29ac`` met setup with 59.7 ps.
-Since then the reference switch of ``mto_servo_ref`` also needs
-``servo_en``, and whether that or placement moved the path was not
-examined. ``mto_txts`` needed 119 hold buffers and
-the other units none. The runs took 8 minutes (``mto_ddmtd``) to 20 minutes
-(``mto_rxts``), with a peak of 6.7 GB (``mto_ddmtd``) to 12.3 GB
-(``mto_rxts``) in detailed route. Both sampler flops of ``mto_ddmtd`` sit
-on one ``hclk`` leaf buffer, and the sampler skew is -0.7 ps at the slow
-corner and -0.8 ps at the fast corner. A run of the same unit without the
+Every unit is signed off. ``mto_ddmtd`` and ``mto_servo`` were laid out
+again on the commits of their last RTL changes, and the other five units,
+whose RTL has not changed since, on commit ``dc02a19``. The worst path of
+``mto_servo`` now runs from the ``cfg_align_max`` input into ``align_reg``.
+Its switchover is judged from the registered ``commit_handover`` in cycle
+E + 2, and its first product starts in cycle E + 3, so the input no longer
+reaches ``setpoint_new_reg`` in one cycle. On commit ``dc02a19`` that path
+missed setup by 50.6 ps. ``mto_txts`` needed 119 hold buffers,
+``mto_ddmtd`` 6 and the other units none. The runs took 8 minutes
+(``mto_ddmtd``) to 20 minutes (``mto_rxts``) on four or five cores, with a
+peak of 6.7 GB (``mto_ddmtd``) to 12.3 GB (``mto_rxts``) in detailed route.
+Both sampler flops of ``mto_ddmtd`` sit on one ``hclk`` leaf buffer, and the
+sampler skew is -0.8 ps at both corners. A run of the same unit without the
 pin group and the sampler placement gave -12.2 ps. An earlier ``mto_ddmtd``
 run, with the external delays referred to the ideal clock edge, needed 1,741
 hold buffers.

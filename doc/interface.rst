@@ -232,11 +232,12 @@ Word  Bits      Field
 3     29:0      timestamp nanoseconds
 ====  ========  ===============================================
 
-An RX record without the coarse bit is accurate only while the core and RX
+An RX record without the coarse bit is accurate while the core and RX
 frequencies are steady, as in phase lock. After a step of either frequency it
-can be off by several hundred ps or more until the tracker has followed the
-step, and the coarse bit does not show it (see ``spec.rst``, DDMTD and
-phase).
+can be off by up to half a cycle for about four beat periods, until the
+tracker clears ``ph_ok``, and by up to about 440 ps after a step too small to
+clear it. It is within 200 ps from about eight beat periods after the step
+(see ``spec.rst``, DDMTD and phase).
 
 Record drain and lossless bursts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -899,17 +899,19 @@ wrapped to half a cycle. Because the crossing delay is known to within half a
 core cycle, the attribution leaves an error below \|d\| x T / 2, which is
 1.3 ps at N = 10 and 0.1 ps at N = 14 at the edge of the range.
 
-After reset, a stop, a gap or a residual of 1/8 cycle or more, samples set
-the phase outright. The next ``fdet`` seeds the rate (rate = -d), the sample
-after it sets the phase once more, and from then on phase and rate are
-corrected by alpha = 2^-2 and beta = 2^-(N+4) of the residual. Until two
+After reset, a stop or a gap, samples set the phase outright. The next
+``fdet`` seeds the rate (rate = -d), the sample after it sets the phase once
+more, and from then on phase and rate are corrected by alpha = 2^-2 and
+beta = 2^-(N+4) of the residual. Until two
 samples in a row have had a small residual, every ``fdet`` re-seeds the rate.
 A seed that moves the rate by 2^-(N+6) or more also makes the next sample set
 the phase again, because the phase last set outright was rolled forward from
 its edge with the old rate. Over the age of a sample, which at N = 16 is
 about the deglitch window, that error could pass the residual test and then
-disturb the rate through beta. ``ph_ok`` needs ``in_range``, two samples in a
-row whose residual is below 1/8 cycle, and no gap of more than two beat
+disturb the rate through beta. A residual of 1/8 cycle or more loads the
+rate from the last ``fdet`` at once and makes the next sample set the phase.
+``ph_ok`` needs ``in_range``, two samples in a row whose residual is below
+1/8 cycle, and no gap of more than two beat
 periods (the last one measured) without a sample.
 
 The whole cycles that pass between samples are counted from the rate, so a
@@ -917,11 +919,12 @@ rate that is a whole number of cycles per beat off gives small residuals.
 Every ``fdet`` that comes while ``ph_ok`` is set is therefore compared with
 the rate. When two in a row find the rate 2^-(N+5) or more off on the same
 side, the second one seeds the rate again, clears ``ph_ok`` and makes the
-next sample set the phase outright, and ``ph_ok`` returns with the third
-sample after it. A single far value is ignored, because a phase step of the
-RX clock changes the beat period of one beat. Every d in range is at least
+next sample set the phase outright. ``ph_ok`` returns with the third sample
+after it, or later when the next ``fdet`` moves the rate by 2^-(N+6) or more
+and the phase is set once more. A single far value is ignored, because a
+phase step of the RX clock changes the beat period of one beat. Every d in range is at least
 2^-N / 4 from such an alias, and beat values are good to about 0.01 x 2^-N,
-so the test catches every alias and leaves a steady port alone.
+so the check catches every alias and leaves a steady port alone.
 
 A helper reset restarts the tracker as after reset when the port's first beat
 edge after it comes after that of ``clk``. The core side sees the reset by the
@@ -957,20 +960,40 @@ The same testbench sweeps d from -30 to +30 ppm at N = 16. Beat values are
 within 0.01 x 2^-N of d there, and count values within 0.05 x 2^-N, including
 the no-beat point d = -2^-N itself.
 
-After a step of either frequency the tracker's rate follows only through
-beta, over about 16 beat periods, and ``ph_ok`` stays set until a residual
-reaches 1/8 cycle. Records without the coarse bit can therefore be off by
-several hundred ps meanwhile, and the coarse bit does not show it. The FLL
-moves the FFW by at most ``FFW_DMAX`` per epoch (7.6 ppm at the values of the
-closed-loop testbench). A noise-free iteration of the alpha-beta update after
-a step of that size, over every d in range and every step time (a model, not
-a simulation of the RTL), gives a tracked phase error of up to 120 ps at
-N = 10 and up to half a cycle at N = 14 and 16, where a beat lasts up to
-4 x 2^N cycles. A phase more than a quarter cycle off can also make the merge
-take the wrong counter copy. At N = 16 the step can even leave a port that
-ends at d of about -11.4 to -7.1 ppm with a rate a whole number of cycles per
-beat off, which the wrapped residual does not show, so its records stay off
-with ``ph_ok`` set.
+After a step of either frequency the tracked phase is off until the tracker
+has followed the step. A step that moves d by 2^-(N+5) or more is caught by
+the ``fdet`` check above, which clears ``ph_ok`` within about four beat
+periods of the new d (B) after the step, and ``ph_ok`` returns within about
+nine. Until then, records without the coarse bit can be off by up to half a
+cycle, and a rate left a whole number of cycles per beat off is among these
+cases. A smaller step is followed through alpha and beta with ``ph_ok`` set,
+and the tracked phase can be up to about 440 ps off meanwhile. The FLL moves
+the FFW by at most ``FFW_DMAX`` per epoch (7.6 ppm at the values of the
+closed-loop testbench), which is above 2^-(N+5) at N = 14 and 16. A phase
+more than a quarter cycle off can also make the merge take the wrong counter
+copy.
+
+``make ddmtd-model`` runs a model of the tracker, not a simulation of the
+RTL, with the deglitcher, 5 ps rms RX jitter and the ``fdet`` values of the
+divider. At N = 10, 14 and 16 it steps d once by up to 0.6 x 2^-N, or two or
+three times within four beats, over every d in range and every step time, and
+gives the following worst error of the tracked phase while ``ph_ok`` is set:
+
+==========================  =================
+Time after the last step    Worst error
+==========================  =================
+0 to 4 B                    1,280 ps
+4 to 8 B                    320 ps
+8 to 16 B                   190 ps
+16 to 32 B                  60 ps
+After 32 B                  10 ps
+==========================  =================
+
+The error stays within 200 ps from 8 B on and within 50 ps from 17 B on. No
+case ends with ``ph_ok`` set on a whole-cycle alias, against 263 to 339 of
+14,130 single steps per N without the check. In steady state the difference
+of rate and ``fdet`` has a standard deviation of at most 0.004 x 2^-N (at
+N = 10), an eighth of the threshold, and no steady port lost ``ph_ok``.
 
 TOD (``mto_tod``)
 ~~~~~~~~~~~~~~~~~

@@ -390,10 +390,10 @@ Word 0 also carries the sequenceId, domainNumber and messageType, so you can
 match a record to its frame. The coarse bit of an RX record is set when the
 port had no valid DDMTD phase. The other RX records are accurate only while
 the core and RX frequencies are steady, as in phase lock. After a step of
-either frequency, such as an FFW step of the FLL, they can be off by several
-hundred ps or more until the tracker has followed the step, about 16 beat
-periods later, and the coarse bit does not show it (``spec.rst``, DDMTD and
-phase, gives the bound). A record that arrives at a full FIFO is dropped and
+either frequency, such as an FFW step of the FLL, they can be off by up to
+half a cycle for about four beat periods, until the tracker clears the phase
+and the coarse bit shows it, and they are within 200 ps from about eight beat
+periods after the step (``spec.rst``, DDMTD and phase, gives the bounds). A record that arrives at a full FIFO is dropped and
 counted in ``RX_DROP`` or ``TX_DROP``. To keep room in the TX FIFOs, you can
 stop edited one-step Syncs from giving records with
 ``TX_CTRL.one_step_norec``, because their timestamp is already in the frame.

@@ -152,15 +152,15 @@ with 68 of 68 records per port and direction.
 | Flop bits, default build | | 83,676 on commit 3baead0 (86,188 after the parse result trim and 86,716 before it) | `make synth-flops` |
 | Netlist from X in Icarus, build `P1_N10_D16` (G) | every control output 0 or 1 from its start point | passed: 190,902 cells, 35,731 flops, no macro; 0 X samples over 4,136 `clk` and 4,136 `rx_clk` cycles after resets held three cycles; Icarus build 7.6 s, run 93 s; synthesis 4.3 min wall, 0.94 GB peak | `make gate`, `make synth SYNTH_CONFIG=P1_N10_D16` |
 | `reconfig_gain` on the netlist of `P1_N10_D16` in Verilator (G) | the test's own checks | failed, see known issues; Verilator build 11.7 min wall (18 min CPU), 4.9 GB peak in Verilator | `make gate` |
-| Unit layout at one port, N = 14, depth 8 | setup and hold >= 0 at both corners, 0 DRC, every net routed | all seven units laid out on commit dc02a19 and timed with this release's sign-off: `mto_rxts`, `mto_txts`, `mto_ddmtd`, `mto_tod`, `mto_regs` and `mto_exch` signed off (worst setup +32.9 ps in `mto_ddmtd`, worst hold +11.6 ps, 0 DRC, 0 unrouted nets, 0 antenna, slew, capacitance or fanout violations); `mto_servo` misses setup by 50.6 ps at the slow corner (known issues) | `make layout UNIT=<unit>`, `make layout-report` |
-| DDMTD sampler skew, `mto_ddmtd` unit layout | T/512 (5 ps) at both corners | -0.7 ps at the slow corner, -0.8 ps at the fast corner, commit dc02a19 | `make layout UNIT=mto_ddmtd`, `make layout-report` |
+| Unit layout at one port, N = 14, depth 8 | setup and hold >= 0 at both corners, 0 DRC, every net routed | all seven units signed off with this release's sign-off, `mto_ddmtd` on commit 9753a06, `mto_servo` on commit ff1ccc7 and the other five on commit dc02a19: worst setup +37.7 ps (`mto_tod`), worst hold +7.6 ps (`mto_ddmtd`, `rx_clk`, fast corner), 0 DRC, 0 unrouted nets, 0 antenna, slew, capacitance or fanout violations | `make layout UNIT=<unit>`, `make layout-report` |
+| DDMTD sampler skew, `mto_ddmtd` unit layout | T/512 (5 ps) at both corners | -0.8 ps at both corners, commit 9753a06 | `make layout UNIT=mto_ddmtd`, `make layout-report` |
 | CI wall time, 8 cores | 45 min | 9 min on six cores (`taskset -c 0-5`), commit e2326a0, empty HOME, beside sign-off timing runs on the other two cores: lint and structure 0.2, crossing check and proofs side by side 0.9, tests 4.6, mutants 3.0 (49 rows), capture check 0.1; all 46 test targets, 49 mutant rows (43 killed, 5 proved equivalent, 1 waived), 9 proofs, the crossing check and 2,553 pcap frames passing. Only documents changed after that commit | `.ci/run` |
 | CI wall time, 2 cores | 80 min | 96 min on commit ed85f52 (`taskset -c 0,1`, empty HOME), with a layout, other builds and for its last 30 min a six-core CI run on the other cores: lint and structure 0.8, proofs with the crossing check beside them 9.3, tests 50.1, mutants 35.0 (47 rows), capture check 0.2 | `taskset -c 0,1 .ci/run` |
 
 Synthesis is before placement (ideal clocks, no wire load). At this size the
 block is placed and routed unit by unit with one port and a record FIFO depth
 of 8, with a budget on every port between two units (`doc/implementation.rst`).
-Every unit has completed layout, and `make layout-report` gives the table in `doc/implementation.rst`.
+Every unit is signed off, and `make layout-report` gives the table in `doc/implementation.rst`.
 
 ## Known issues
 
@@ -171,13 +171,13 @@ Tests listed in `dv/tests/known_fail.txt` are expected to fail, and
 |---|---|
 | `top-acq_p150_2step` fails (long list) | The FLL hands over at \|d\| < 2^-N/8, 122 ppm at N = 10, and the phase loop cannot pull in the rest. Offsets within the 20 ppm requirement lock. It was run again on this release and still fails. |
 | Alignment time and overshoot at N = 16 | Alignment moves the setpoint by at most `ALIGN_MAX` per epoch, and the unlock rule of the user guide keeps that at 5 ps with the testbench's gains, so a residue near half a cycle takes 256 epochs, 43 ms at N = 16. From +20 ppm both runs aligned about 64.8 ms after the enable. During the ramp the time loop's integrator takes up the ramp rate, and when the ramp ends it carries the phase past the target. The status lines of the -20 ppm runs at N = 16 show the residue passing zero by up to 56 ps (57.7 ps in a rerun of `top-lock_m20_2step_p1_n16_d8` on commit 7ce29ac, aligned 15.8 ms after the enable), and in the measurement window that follows alignment the timestamps and periodic output are off the master by 15 to 21 ps on average, within the targets. A feed-forward of each alignment move a into the FFW of the same update (a x 2^(16-N)), with the holdover average kept free of it and `ALIGN_MAX` raised to 10 ps under a rule of at most an eighth of `UNLOCK_PH_THR`, passed every CI test but is not in this release. At N = 10 it shortened alignment in `top-lock_p20_2step` from 288.6 us to 192.0 us, but each 10 ps move then steps the core clock by about 3.8 ppm for one epoch, the DDMTD tracker lags those steps and their reversal at the end of the ramp, and the TOD was 20.3 ps off the plant 9 us after the aligned status. The RX timestamps peaked at 24.1 ps (3.5 ps rms) against 8.3 ps (2.2 ps rms) without it. Its N = 16 runs were not run to their end, so its gain where the overshoot matters is not measured. |
-| Fine RX records after a frequency step | The 5 ps rms accuracy of records without the coarse bit holds while the core and RX frequencies are steady. After a step of either, the tracker's rate follows only through beta over about 16 beat periods and `ph_ok` stays set until a residual reaches 1/8 cycle, so fine records can be several hundred ps off and the coarse bit does not show it. A noise-free iteration of the tracker update after an FFW step of `FFW_DMAX` (7.6 ppm at the testbench's values) gives up to 120 ps at N = 10 and up to half a cycle at N = 14 and 16. The same model shows that at N = 16 such a step can leave a port that ends near d = -11.4 to -7.1 ppm with its rate a whole number of cycles per beat off, which the wrapped residual does not see, so its records would stay off with `ph_ok` set. That model result was not reproduced on the RTL, and `unit-ddmtd` has no case with a frequency step while the phase is valid. |
+| Fine RX records after a frequency step | Records without the coarse bit are accurate while the core and RX frequencies are steady. After a step that moves d by 2^-(N+5) or more, the tracker's `fdet` check clears `ph_ok` within about four beat periods, and until then fine records can be off by up to half a cycle. After a smaller step they can be up to about 440 ps off while the tracker follows it. They are within 200 ps from about 8 beat periods and within 50 ps from about 17 beat periods after the step. These figures come from a model of the tracker (`make ddmtd-model`), not from the RTL. A phase more than a quarter cycle off can also make the merge take the wrong counter copy. |
 | Ports in the no-beat band | A port whose frequency is within about 2^-N/4 of the helper clock (d near -2^-N) has no beat, so its records are flagged coarse. |
 | Reconfiguration tests at the top level | Except for `top-reconfig_ffw_limit`, the `top-reconfig_*` tests keep `FFW_DMAX` at 7.6 ppm per epoch, far above the largest change they see (0.57 ppm), so their per-epoch FFW limit check can hardly fail. The exact match of every phase-locked FFW with the reference model is the binding check. `top-reconfig_ffw_limit` commits 0.179 ppm per epoch, and the FFW is held at that limit in 22 locked epochs, each equal to the reference model. `top-reconfig_tx_lat` changes the plant's TX PHY before the commit, and lock is lost while the time loop takes that up, so lock is watched only from the commit on. |
 | Switchover range | An offset difference beyond about 2.1 s between the two references saturates the pending step of a switchover. Firmware steps the TOD for such differences. |
 | Not run | `top-linerate_p8_n16_d64` (from +20 ppm at P = 8, N = 16) was stopped at 11 ms of its 90 ms, because an 8-port N = 16 run simulates about 6 us per second (`top-lock_p20_2step_p8_n16_d64` took 3 h 9 min), and `top-linerate_m20_p8_n16_d64` covers the same corner from -20 ppm. |
 | Size | The last synthesis gave 453,760 cells for the default build, far above the 40,000-cell guidance for one layout run. In that build `mto_ddmtd` (48,607 cells) and `mto_regs` (40,499) are above it on their own, and each `mto_rxts` has 36,669 to 38,079 cells. At one port the flow's synthesis gave 29,142 cells for `mto_exch` (47,166 before its channels shared one difference pipeline, see `doc/implementation.rst`), 22,303 for `mto_servo` and 13,846 for `mto_ddmtd`. |
-| Layout | Every unit was laid out at one port on commit dc02a19. `mto_servo` misses setup at the slow corner by 50.6 ps on the path from the `commit_handover` input into `setpoint_new_reg`, so `make pnr UNIT=mto_servo` and `make layout-report` fail. Its run on commit 7ce29ac met setup with 59.7 ps, and the reference switch of `mto_servo_ref` has changed since then. The cause was not examined and no second attempt was made. The top-level glue, the wires between units and the top-level clock tree are covered only by the port budgets, and the bounds of the Gray copies and samplers, the sampler skew included, do not include the top-level clock tree. |
+| Layout | The units are laid out at one port, not the block. The top-level glue, the wires between units and the top-level clock tree are covered only by the port budgets, and the bounds of the Gray copies and samplers, the sampler skew included, do not include the top-level clock tree. |
 | `reconfig_gain` on the netlist | In `make gate` the test fails on the `P1_N10_D16` netlist. The servo never reported `ref_ok`, the port's `fdet` read 0 or ±61 ppm, and the TOD was not acquired within 1.5 ms (`FAIL TOD acquired from reported offsets within 1.5 ms` at 1,503 us). The run simulated about 0.2 us per second and was stopped at 1,505 us, after 2 h. The cause was not found, so it is not known whether it lies in the netlist or in the zero-delay, two-state simulation of the DDMTD samplers, whose flops take a clock as data. No other CI test has run on a netlist, and the bound checkers of `dv/checkers` cannot bind into one. |
 | `make synth` with the unit hierarchy | The target keeps the units as hierarchy, prints a table per unit and times the netlist through the unit boundaries. On commit 3baead0 it took 24 min of wall time on a loaded machine, with a peak resident memory of 1.5 GB in Yosys and 1.9 GB in OpenSTA. Its only failing check is still the fast-corner minimum bound of the Gray copies (-29.3 ps), which is left to hold repair. |
 | Record conservation proofs | The TX path is proved from frame end to the record FIFO, and the RX path in two parts that meet at the item and result crossings, which `async_fifo` proves on their own in `make formal`. The RX proof leaves the crossings' ready and flush free, so that a write is refused only during a flush is checked only by the simulation assertions `a_sfd_no_overflow` and `a_res_no_overflow`, and the pairing of items and results on the core side only by `unit-rxts`. |
