@@ -185,4 +185,4 @@ Tests listed in `dv/tests/known_fail.txt` are expected to fail, and
 | CI time on two cores | The two-core run of commit ed85f52 took 96 min against the target of about 80 min, with the other six cores busy, so it has about 24 min of margin to the 120-minute landing limit. Its largest parts were the tests (97.8 min of CPU time, of which the three top-level builds take about 38) and the mutants (69 min of CPU time, the register rows the most). Since then `tb_regs` is built without Verilator's logic deduplication, which cut its build from 145 s to 78 s of CPU time and rows M05 and M21 from 120 s to 31 s and 33 s each, and the proof tasks run in parallel. With two jobs `make formal-ci` took 431 s of CPU time and 512 s wall, against 385 s and 643 s one task at a time, both on a loaded machine. The whole two-core run has not been timed again. The five-core run of commit 8d9c859 used 67.4 min of CPU time in its tests, 54.3 in its mutants, 8.1 in its proofs and 2.9 in the crossing check, so two cores need at least about 67 min for it. The top-level builds spend nearly all their time in the C++ compiler, and none of them can serve the tests of another, because `merge_preset_n14` is the only N = 14 case and the `P4_N10_D16` tests need four ports. |
 | Deglitch window below the glitch zone | The register accepts any `DGL_WIN` from 1 to 4095, but the window must be longer than the glitch zone of the beat edges (`doc/spec.rst`, DDMTD sampling). With `DGL_WIN` = 1 and 5 ps rms RX jitter, a lane at +26 ppm at N = 10 made the bound checker's `a_no_overwrite` fire in `tb_ddmtd`: the deglitcher accepted more than one edge per beat, and a phase word was overwritten before `mto_sync_word` took it. Nothing refuses such a window, so the `tb_ddmtd` case with a window of 1 runs without jitter. |
 | Crossing check | `make cdc` works on word-level cells, so a crossing into one bit of an arithmetic cell is listed for every bit it drives. Data input ports are not tied to a clock, because Yosys does not read the SDC, so only reset inputs count as sources. Whether the bounded delays hold is left to timing. |
-| Coverage | The figures are of the RTL of commit 7ce29ac. The reference status fix in `mto_servo_ref` and the named widths of `mto_rxts` came later and were not measured, and the full `tb_ddmtd` and `tb_exchm` runs of `make long` have no coverage data. Toggle coverage has no goal and its misses were not judged one by one. |
+| Coverage | The figures are of the RTL of commit 7ce29ac. The reference status fix and the registered switchover of `mto_servo_ref`, the later start of the servo's products, the named widths of `mto_rxts` and the tracker's `fdet` check came later and were not measured, and the full `tb_ddmtd` and `tb_exchm` runs of `make long` have no coverage data. Toggle coverage has no goal and its misses were not judged one by one. |
