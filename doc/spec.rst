@@ -967,7 +967,7 @@ periods of the new d (B) after the step, and ``ph_ok`` returns within about
 nine. Until then, records without the coarse bit can be off by up to half a
 cycle, and a rate left a whole number of cycles per beat off is among these
 cases. A smaller step is followed through alpha and beta with ``ph_ok`` set,
-and the tracked phase can be up to about 440 ps off meanwhile. The FLL moves
+and the tracked phase can be up to about 470 ps off meanwhile. The FLL moves
 the FFW by at most ``FFW_DMAX`` per epoch (7.6 ppm at the values of the
 closed-loop testbench), which is above 2^-(N+5) at N = 14 and 16. A phase
 more than a quarter cycle off can also make the merge take the wrong counter

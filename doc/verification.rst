@@ -1759,6 +1759,47 @@ of every record as well as the counters. It hits the RX bins of IPv4, IPv6
 and one-step Syncs, which the top-level master, sending Ethernet frames only,
 never reaches.
 
+Frequency steps
+~~~~~~~~~~~~~~~
+
+``tb_ddmtd_step`` (``make unit-ddmtd_step``) steps the core or RX frequency
+while a port has a valid phase and checks every merged timestamp against the
+RX edge of its SOF, taken from the testbench's own clock model. It holds six
+``mto_ddmtd`` blocks, two each at N = 10, 14 and 16, each with its own
+``clk``, ``hclk`` and RX clocks, so a core step moves the ``clk`` and
+``hclk`` of one block together, as the PLL does at an FFW step. Each step is
+timed from a rising beat edge that the testbench finds by sampling the RX
+clock on ``hclk``.
+
+==================  ===========================================================
+Case                Stimulus and expected result
+==================  ===========================================================
+Whole-cycle alias   A step of the core or RX clock, or two or three steps
+                    within one beat, that leaves the old rate within 4 % of
+                    one cycle per new beat off, 200 to 1,500 cycles after a
+                    beat edge. At N = 16 this is -0.977 to -8.106 ppm by a
+                    7.129 ppm core step. ``ph_ok`` must drop within two beat
+                    periods and return within five, and every record without
+                    the coarse bit must lie within 200 ps from two beat
+                    periods after the step.
+Large step          A step whose residual passes 1/8 cycle. The same checks.
+Small step          A step of 0.75 x 2^-(N+5). ``ph_ok`` must hold, and the
+                    records stay within 320 ps for 16 beat periods and within
+                    200 ps after.
+Steady port         5 ps rms RX jitter at several d across the range.
+                    ``ph_ok`` must never drop, and 99.9 % of the records must
+                    lie within 50 ps and every one within 200 ps.
+==================  ===========================================================
+
+The two- and five-beat bounds are counted from the step and allow
+``DGL_WIN`` + 200 cycles more, because the check acts on ``fdet`` values
+that follow a beat edge by about a deglitch window. The testbench has 9
+alias cases, 2 large steps, 2 small steps and 11 steady ports. Its CI subset
+(``+short``) runs 6 alias cases, both large steps, one small step and 6
+steady ports. On the tracker without the ``fdet`` check every alias case
+fails: ``ph_ok`` stays set and 80 to 85 % of the records from two beats on are
+beyond 200 ps, up to 1.9 ns.
+
 Mutation testing
 ----------------
 
@@ -2172,6 +2213,10 @@ timestamps. The full run adds
 the N = 14 phase error and timestamps, every N = 16 result and the N = 16
 detector sweep.
 
+The ``tb_ddmtd_step`` subset (``+short``) leaves out the cases marked full
+in the testbench and gives 60 checks against 86 in full, with 61 s of CPU
+time for its run against 208 s (`Frequency steps`_).
+
 The ``tb_exchm`` subset (``+short``) runs every directed case and the first
 4 of the 24 random streams of 100,000 cycles, with 295 checks against 335 in
 full and 68 s of CPU time against 438 s. Each stream evicts, expires,
@@ -2186,6 +2231,9 @@ Left CI                Now run by        Result of the full run
 ``unit-ddmtd`` in      ``make long``     ``tb_ddmtd: 115 passed, 0 failed`` over
 full                                     37.6 ms simulated, on commit 179a1fd
                                          (16.0 min of CPU time)
+``unit-ddmtd_step``     ``make long``     ``tb_ddmtd_step: 86 passed, 0 failed``
+in full                                  over 7.2 ms simulated, on commit 3e4ae15
+                                         (3.5 min of CPU time)
 ``unit-exchm`` in      ``make long``     ``tb_exchm: 335 passed, 0 failed`` over
 full                                     24 random streams, on commit 11fe854
                                          (6.8 min of CPU time)
