@@ -1708,10 +1708,15 @@ is made at the same point of the beat with one item whose ``cnt_fall`` lies
 17 cycles before the predicted sample, pushed while the phase is still in the
 first quarter. The testbench checks that the phase drops in the predicted
 cycle and that the item leaves in cycle m + 22, not coarse, with exactly
-``merge_timestamp(TOD(m), 0)`` of the reference model.
+``merge_timestamp(TOD(m), 0)`` of the reference model. Lane 1 reaches d = 0
+by a step from -300 ppm, which the ``fdet`` check of the tracker answers by
+clearing ``ph_ok`` within three beats, so the testbench waits six beats
+before it waits for ``ph_ok``.
 
 Lane 0 moves to -3000 ppm, beyond the count range of the detector, and every
-count value it gives must be 0x8000_0000. This also reaches the tracker seed
+count value it gives from two windows after the move must be 0x8000_0000.
+The window cut by the move can keep the old side until the verdict after
+it. This also reaches the tracker seed
 from that value. Lane 2 is stopped so that ``stopped`` rises about 40 cycles
 after a window ends, inside the 128 cycles that hold its verdict, and stays
 stopped for 70,000 cycles, longer than the 14-bit counts of helper cycles
@@ -2228,9 +2233,9 @@ their meaning.
 =====================  ================  =========================================
 Left CI                Now run by        Result of the full run
 =====================  ================  =========================================
-``unit-ddmtd`` in      ``make long``     ``tb_ddmtd: 115 passed, 0 failed`` over
-full                                     37.6 ms simulated, on commit 179a1fd
-                                         (16.0 min of CPU time)
+``unit-ddmtd`` in      ``make long``     ``tb_ddmtd: 126 passed, 0 failed`` over
+full                                     37.6 ms simulated, on commit 3e4ae15
+                                         (11.3 min of CPU time)
 ``unit-ddmtd_step``     ``make long``     ``tb_ddmtd_step: 86 passed, 0 failed``
 in full                                  over 7.2 ms simulated, on commit 3e4ae15
                                          (3.5 min of CPU time)

@@ -116,6 +116,12 @@ unit benches and the CI tests, not proved equivalent). `make synth` (marked S)
 ran on commit 3baead0, after them.
 `make gate` (marked G) ran on the netlist of commit 1d15924 with the
 testbenches of commit 58d489c.
+The registered switchover and later product start of `mto_servo` and the
+tracker's `fdet` check came after all of these. Of the `make long` runs,
+`top-lock_p20_2step_p1_n16_d8` and `top-lock_m20_2step_p1_n16_d8` ran again
+on commit 3e4ae15 and gave the figures of their rows below (locked 14.6 and
+9.06 ms, aligned 64.8 and 15.8 ms), and `unit-ddmtd` in full passed with 126
+of 126 checks. The other long runs were not repeated.
 `top-linerate_p8_n10_d64` ran again on commit fa5ec1d, whose register file
 model leaves the macro read data random whenever it is not read, and passed
 with 68 of 68 records per port and direction.
