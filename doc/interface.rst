@@ -234,8 +234,9 @@ Word  Bits      Field
 
 An RX record without the coarse bit is accurate while the core and RX
 frequencies are steady, as in phase lock. After a step of either frequency it
-can be off by up to half a cycle for about four beat periods, until the
-tracker clears ``ph_ok``, and by up to about 470 ps after a step too small to
+can be off by up to half a cycle, and by a cycle more when the merge takes the
+wrong counter copy, for about four beat periods, until the tracker clears
+``ph_ok``, and by up to about 470 ps after a step too small to
 clear it. It is within 200 ps from about eight beat periods after the step
 (see ``spec.rst``, DDMTD and phase).
 

@@ -929,11 +929,13 @@ so the check catches every alias and leaves a steady port alone.
 A helper reset restarts the tracker as after reset when the port's first beat
 edge after it comes after that of ``clk``. The core side sees the reset by the
 first sample after it, which carries no beat period. When the port's edge
-comes first, it gives no sample, the next sample carries a beat period, and
-``ph_ok`` stays set with the phase unchanged, because both tags count from
-the same restarted helper counter. When ``ph_ok`` drops, it returns with the
-fourth or fifth sample after the first one, which is within six beat periods,
-two deglitch windows and 64 cycles of the release of ``hrst``.
+comes first, it gives no sample and the next sample carries a beat period, so
+the phase is unchanged, because both tags count from the same restarted
+helper counter. That sample comes two beat periods or more after the last
+one, so the gap rule can still clear ``ph_ok``. Whenever ``ph_ok`` drops, it
+returns with the third to fifth sample after the first one, which is within
+six beat periods, two deglitch windows and 64 cycles of the release of
+``hrst``.
 
 A stopped RX clock (no RX cycle counted in 64 core cycles) sets ``stopped``
 and clears ``in_range`` and ``ph_ok``. With the synchronizer this happens 66

@@ -91,11 +91,11 @@ Reset          While it is asserted                 After it
                crossings. Timestamps of frames in   already in its RX FIFO
                flight are discarded without being   stay.
                counted.
-``hrst``       DDMTD tags stop. A port loses its    A lost phase is valid
-               valid phase unless its first beat    again after a new
-               edge after the release comes before  frequency estimate and
-               that of ``clk``, in which case the   two good samples.
-               phase stays valid and unchanged.     ``DGL_WIN`` is sent again
+``hrst``       DDMTD tags stop. A port can lose     A lost phase is valid
+               its valid phase. When its first      again after a new
+               beat edge after the release comes    frequency estimate and
+               before that of ``clk``, the phase    two good samples.
+               is unchanged and can stay valid.     ``DGL_WIN`` is sent again
                                                     on its own.
 =============  ===================================  ==========================
 
@@ -391,8 +391,9 @@ match a record to its frame. The coarse bit of an RX record is set when the
 port had no valid DDMTD phase. The other RX records are accurate only while
 the core and RX frequencies are steady, as in phase lock. After a step of
 either frequency, such as an FFW step of the FLL, they can be off by up to
-half a cycle for about four beat periods, until the tracker clears the phase
-and the coarse bit shows it, and they are within 200 ps from about eight beat
+half a cycle, and by a cycle more when the merge takes the wrong counter
+copy, for about four beat periods, until the tracker clears the phase and the
+coarse bit shows it, and they are within 200 ps from about eight beat
 periods after the step (``spec.rst``, DDMTD and phase, gives the bounds). A record that arrives at a full FIFO is dropped and
 counted in ``RX_DROP`` or ``TX_DROP``. To keep room in the TX FIFOs, you can
 stop edited one-step Syncs from giving records with

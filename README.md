@@ -179,7 +179,7 @@ Tests listed in `dv/tests/known_fail.txt` are expected to fail, and
 |---|---|
 | `top-acq_p150_2step` fails (long list) | The FLL hands over at \|d\| < 2^-N/8, 122 ppm at N = 10, and the phase loop cannot pull in the rest. Offsets within the 20 ppm requirement lock. It was run again on this release and still fails. |
 | Alignment time and overshoot at N = 16 | Alignment moves the setpoint by at most `ALIGN_MAX` per epoch, and the unlock rule of the user guide keeps that at 5 ps with the testbench's gains, so a residue near half a cycle takes 256 epochs, 43 ms at N = 16. From +20 ppm both runs aligned about 64.8 ms after the enable. During the ramp the time loop's integrator takes up the ramp rate, and when the ramp ends it carries the phase past the target. The status lines of the -20 ppm runs at N = 16 show the residue passing zero by up to 56 ps (57.7 ps in a rerun of `top-lock_m20_2step_p1_n16_d8` on commit 7ce29ac, aligned 15.8 ms after the enable), and in the measurement window that follows alignment the timestamps and periodic output are off the master by 15 to 21 ps on average, within the targets. A feed-forward of each alignment move a into the FFW of the same update (a x 2^(16-N)), with the holdover average kept free of it and `ALIGN_MAX` raised to 10 ps under a rule of at most an eighth of `UNLOCK_PH_THR`, passed every CI test but is not in this release. At N = 10 it shortened alignment in `top-lock_p20_2step` from 288.6 us to 192.0 us, but each 10 ps move then steps the core clock by about 3.8 ppm for one epoch, the DDMTD tracker lags those steps and their reversal at the end of the ramp, and the TOD was 20.3 ps off the plant 9 us after the aligned status. The RX timestamps peaked at 24.1 ps (3.5 ps rms) against 8.3 ps (2.2 ps rms) without it. Its N = 16 runs were not run to their end, so its gain where the overshoot matters is not measured. |
-| Fine RX records after a frequency step | Records without the coarse bit are accurate while the core and RX frequencies are steady. After a step that moves d by 2^-(N+5) or more, the tracker's `fdet` check clears `ph_ok` within about four beat periods, and until then fine records can be off by up to half a cycle. After a smaller step they can be up to about 470 ps off while the tracker follows it. They are within 200 ps from about 8 beat periods and within 50 ps from about 17 beat periods after the step. These figures come from a model of the tracker (`make ddmtd-model`). On the RTL, `unit-ddmtd_step` checks 13 step cases, not the whole sweep. A phase more than a quarter cycle off can also make the merge take the wrong counter copy. |
+| Fine RX records after a frequency step | Records without the coarse bit are accurate while the core and RX frequencies are steady. After a step that moves d by 2^-(N+5) or more, the tracker's `fdet` check clears `ph_ok` within about four beat periods, and until then fine records can be off by up to half a cycle, and by a cycle more when the merge takes the wrong counter copy. After a smaller step they can be up to about 470 ps off while the tracker follows it. They are within 200 ps from about 8 beat periods and within 50 ps from about 17 beat periods after the step. These figures come from a model of the tracker (`make ddmtd-model`). On the RTL, `unit-ddmtd_step` checks 13 step cases, not the whole sweep. |
 | Ports in the no-beat band | A port whose frequency is within about 2^-N/4 of the helper clock (d near -2^-N) has no beat, so its records are flagged coarse. |
 | Reconfiguration tests at the top level | Except for `top-reconfig_ffw_limit`, the `top-reconfig_*` tests keep `FFW_DMAX` at 7.6 ppm per epoch, far above the largest change they see (0.57 ppm), so their per-epoch FFW limit check can hardly fail. The exact match of every phase-locked FFW with the reference model is the binding check. `top-reconfig_ffw_limit` commits 0.179 ppm per epoch, and the FFW is held at that limit in 22 locked epochs, each equal to the reference model. `top-reconfig_tx_lat` changes the plant's TX PHY before the commit, and lock is lost while the time loop takes that up, so lock is watched only from the commit on. |
 | Switchover range | An offset difference beyond about 2.1 s between the two references saturates the pending step of a switchover. Firmware steps the TOD for such differences. |
