@@ -933,9 +933,9 @@ comes first, it gives no sample and the next sample carries a beat period, so
 the phase is unchanged, because both tags count from the same restarted
 helper counter. That sample comes two beat periods or more after the last
 one, so the gap rule can still clear ``ph_ok``. Whenever ``ph_ok`` drops, it
-returns with the third to fifth sample after the first one, which is within
-six beat periods, two deglitch windows and 64 cycles of the release of
-``hrst``.
+returns with the third to fifth sample after the first one that follows the
+release, which is within six beat periods, two deglitch windows and 64 cycles
+of the release of ``hrst``.
 
 A stopped RX clock (no RX cycle counted in 64 core cycles) sets ``stopped``
 and clears ``in_range`` and ``ph_ok``. With the synchronizer this happens 66
