@@ -162,7 +162,7 @@ with 68 of 68 records per port and direction.
 | `reconfig_gain` on the netlist of `P1_N10_D16` in Verilator (G) | the test's own checks | failed, see known issues; Verilator build 11.7 min wall (18 min CPU), 4.9 GB peak in Verilator | `make gate` |
 | Unit layout at one port, N = 14, depth 8 | setup and hold >= 0 at both corners, 0 DRC, every net routed | all seven units signed off with this release's sign-off, `mto_ddmtd` on commit 9753a06, `mto_servo` on commit ff1ccc7 and the other five on commit dc02a19: worst setup +37.7 ps (`mto_tod`), worst hold +7.6 ps (`mto_ddmtd`, `rx_clk`, fast corner), 0 DRC, 0 unrouted nets, 0 antenna, slew, capacitance or fanout violations | `make layout UNIT=<unit>`, `make layout-report` |
 | DDMTD sampler skew, `mto_ddmtd` unit layout | T/512 (5 ps) at both corners | -0.8 ps at both corners, commit 9753a06 | `make layout UNIT=mto_ddmtd`, `make layout-report` |
-| CI wall time, 8 cores | 45 min | 18 min on six cores (`taskset -c 0-5`), commit 97e8a31, clean clone, empty HOME, with a closed-loop run on a seventh core: lint and structure 0.4, crossing check and proofs side by side 1.6, tests 9.0, mutants 6.8 (49 rows), capture check 0.2; all 47 test targets, 49 mutant rows (43 killed, 5 proved equivalent, 1 waived), 9 proofs, the crossing check and 2,553 pcap frames passing. Only documents changed after that commit | `.ci/run` |
+| CI wall time, 8 cores | 45 min | 17 min on six cores (`taskset -c 0-5`), commit 49f56f7, clean clone, empty HOME, machine otherwise idle: lint and structure 0.3, crossing check and proofs side by side 1.6, tests 8.2, mutants 6.7 (49 rows), capture check 0.2; all 47 test targets, 49 mutant rows (43 killed, 5 proved equivalent, 1 waived), 9 proofs, the crossing check and 2,553 pcap frames passing. Only documents changed after that commit | `.ci/run` |
 | CI wall time, 2 cores | 80 min | 96 min on commit ed85f52 (`taskset -c 0,1`, empty HOME), with a layout, other builds and for its last 30 min a six-core CI run on the other cores: lint and structure 0.8, proofs with the crossing check beside them 9.3, tests 50.1, mutants 35.0 (47 rows), capture check 0.2 | `taskset -c 0,1 .ci/run` |
 
 Synthesis is before placement (ideal clocks, no wire load). At this size the
