@@ -305,30 +305,7 @@ module tb_ddmtd;
   // Random numbers (xorshift64, fixed seed)
   longint unsigned rng_state = 64'h9E37_79B9_7F4A_7C15;
 
-  function automatic longint unsigned rnd64();
-    rng_state = rng_state ^ (rng_state << 13);
-    rng_state = rng_state ^ (rng_state >> 7);
-    rng_state = rng_state ^ (rng_state << 17);
-    return rng_state;
-  endfunction
-
-  function automatic real rnd_unit();
-    return (real'(rnd64() >> 11) + 0.5) / 9007199254740992.0;
-  endfunction
-
-  typedef longint unsigned u64_t;
-
-  function automatic int rnd_int(int n);
-    return int'(rnd64() % u64_t'(n));
-  endfunction
-
-  function automatic real rnd_gauss();
-    return $sqrt(-2.0 * $ln(rnd_unit())) * $cos(6.283185307179586 * rnd_unit());
-  endfunction
-
-  function automatic real fabs(real x);
-    return (x < 0.0) ? -x : x;
-  endfunction
+  `include "unit/tb_rand.svh"
 
   function automatic real wrap1(real x);
     return x - $floor(x + 0.5);

@@ -244,28 +244,7 @@ module ddmtd_step_unit #(
   // Random numbers (xorshift64, seeded per unit)
   longint unsigned rng_state = 64'h9E37_79B9_7F4A_7C15 ^ (64'(UNIT + 1) * 64'hD1B5_4A32_D192_ED03);
 
-  function automatic longint unsigned rnd64();
-    rng_state = rng_state ^ (rng_state << 13);
-    rng_state = rng_state ^ (rng_state >> 7);
-    rng_state = rng_state ^ (rng_state << 17);
-    return rng_state;
-  endfunction
-
-  function automatic real rnd_unit();
-    return (real'(rnd64() >> 11) + 0.5) / 9007199254740992.0;
-  endfunction
-
-  function automatic int rnd_int(int n);
-    return int'(rnd64() % 64'(n));
-  endfunction
-
-  function automatic real rnd_gauss();
-    return $sqrt(-2.0 * $ln(rnd_unit())) * $cos(6.283185307179586 * rnd_unit());
-  endfunction
-
-  function automatic real fabs(real x);
-    return (x < 0.0) ? -x : x;
-  endfunction
+  `include "unit/tb_rand.svh"
 
   // Clock offsets from the nominal oscillator, as fractions
   real core_ofs = 0.0;
